@@ -13,8 +13,15 @@ networks on long aircraft harnesses. From one 40 MHz clock it makes time quanta,
 bit segments, hard-syncs at start of frame, resyncs on recessive-to-dominant edges with an
 SJW-limited correction measured at clock resolution, and gives exactly one sample point and one
 transmit point per bit. At the sample point it compares the driven bit with the value read back.
-It watches the bus and its own output for a stuck dominant level and holds its five timing values
-in shadowed registers behind an SPI slave.
+It watches the bus and its own output for a stuck dominant level and holds its five timing values,
+the operating mode and the triple-sampling switch in shadowed registers behind an SPI slave.
+
+Beyond the bit timing it has what production CAN controllers and safety-rated interface parts
+carry: listen-only and two loopback modes (`Operating modes`_), optional triple sampling
+(`Triple sampling`_), a measurement of the node's own loop delay (`Loop-delay measurement`_),
+synchronization statistics (`Register map`_), and three integrity features against single-event
+upsets and corrupted host transfers (`Integrity`_): a configuration lock, parity on the active
+configuration with a fail-silent transmitter, and CRC-8 on the SPI frames.
 
 Automotive sample-point settings give sporadic bit errors on long harnesses, where loop delay and
 accumulated jitter eat the margin before the sample point ("ARINC 825-2007 airborne CAN protocol",
@@ -98,6 +105,7 @@ port                  dir  width  reset    kind     meaning
 ``o_bus_idle``        out  1      0        level    at least 11 consecutive recessive sample values
 ``o_hs_enabled``      out  1      0        level    at least 10 consecutive recessive sample values
 ``o_irq``             out  1      0        level    any flag set whose mask bit is set
+``o_mode``            out  2      0        level    committed operating mode (``op_mode_e``)
 ====================  ===  =====  =======  =======  ================================================
 
 Parameters
@@ -147,7 +155,14 @@ first clock of a bit to ``o_tx_point``          1
 sample clock to ``o_sample_point``,             1          the three are in the same clock
 ``o_sampled_bit``, ``o_bit_error``
 ``i_spi_cs_n`` rise to register update          S + 1      see `SPI port`_
+shadow write to derived values ready            11         see `Configuration`_
+upset in the active set to ``o_can_tx``         2          see `Integrity`_
+recessive
 ==============================================  =========  ==========================================
+
+The modes, triple sampling, the loop-delay measurement and the integrity features add no flop to
+the receive path: the latency from ``i_can_rx`` to ``rx_level`` and every sample point are the
+same with them on or off.
 
 Receive path and the glitch rule
 ================================
@@ -314,6 +329,33 @@ edge in the clock after the sample clock): a layer that registers its next ``i_t
 clock after ``o_sample_point`` always meets the transmit point. Without an early edge the interval is (PHASE_SEG2 - SJW) x P
 clocks or more.
 
+Triple sampling
+---------------
+
+With SAM set in the active configuration the sampled bit is the majority of three samples of
+``rx_level``: at position SP - 2P (``sam_first_pos``), at SP - P (``sam_second_pos``), and in the
+sample clock SP itself. SP - 2P = (PROP_SEG + PHASE_SEG1 - 1) x P is at least P, so all three lie in
+PROP_SEG or PHASE_SEG1. Both positions are computed by ``cfg`` with the other derived values.
+
+* ``seg_fsm`` takes the first and second samples in a clock at their position whose action is
+  ``ACT_NONE``, and marks each as taken. Every synchronization (action other than ``ACT_NONE``) and
+  every sample clock that takes its sample clear both marks: samples taken before a
+  synchronization are discarded, and the positions are passed again in the corrected timing
+  (a restart runs from position 1; a lengthening steps the position back by SJWP - 1).
+* In the sample clock the *sample value* is the majority of the three when both earlier samples are
+  marked taken, and ``rx_level`` alone otherwise. (With one sample missing the majority of the
+  remaining two and the sample-clock value, counted twice, is the sample-clock value.) A missing
+  sample happens only after a lengthening that steps the position back to beyond that sample's
+  position: an edge at c > SP - 2P + SJWP - 1 for the first sample, c > SP - P + SJWP - 1 for the
+  second, which needs SJW <= 2.
+* The sample value is what ``o_sampled_bit`` shows, what the bit-error compare uses and what the bus
+  monitor counts. Edge detection and synchronization are unchanged: they use ``rx_level``.
+* With SAM clear the sample value is ``rx_level`` in the sample clock, exactly as without the
+  feature. The sample clock does not move in either case.
+
+So a disturbance that covers only one of the three samples, even one long enough to pass the
+filter, does not change the sampled bit; one that covers two of them does.
+
 Bit interface
 =============
 
@@ -326,12 +368,15 @@ Bit interface
 * ``o_hard_sync``, ``o_resync``: one clock after the edge clock. A full or limited resync raises
   ``o_resync``; a hard sync raises ``o_hard_sync``; ``ACT_NONE`` raises neither.
 * ``o_bus_idle``, ``o_hs_enabled``: levels from the bus monitor.
+* ``o_mode``: the committed operating mode, from the active-set flop. In LISTEN_ONLY the layer
+  sends no acknowledge and no error flag; in the loopbacks it acknowledges its own frames.
 
 Bus monitor
 ===========
 
 ``bus_mon`` counts consecutive recessive sample values (saturating at 11); a dominant sample clears
-the count and so does reset. The count and its two levels change at the end of the sample clock,
+the count and so does reset. The value counted is the sample value of `Triple sampling`_ (with SAM
+clear, ``rx_level`` in the sample clock). The count and its two levels change at the end of the sample clock,
 so they are valid in the clock of ``o_sample_point``:
 
 * count >= 10: hard sync enabled. Ten recessive bits end only after the second intermission bit
@@ -349,21 +394,86 @@ Transmit control
 
 ``tx_ctrl`` holds ``o_can_tx`` (reset recessive) and the latched enable (reset 0).
 
-Bit error: in the sample clock, when the latched enable is 1 and ``o_can_tx`` differs from
-``rx_level``, ``o_bit_error`` is high in the next clock (with ``o_sample_point``).
+``tx_ctrl`` has two output flops: the *transmit level* ``tx_level`` (the bit the node transmits,
+after the dominant-timeout release and the holds of `Operating modes`_ and `Integrity`_) and the
+pin flop ``o_can_tx``. In NORMAL and LOOPBACK_EXTERNAL the two are equal in every clock. The
+transmit level drives the transmitter rule of resync, the bit-error compare and, in
+LOOPBACK_INTERNAL, the receive path.
 
-Transmit dominant timeout: ``o_can_tx`` is never dominant for more than D + 1 consecutive clocks.
-In the (D + 1)-th consecutive dominant clock the output flop is loaded recessive, the release level
-TX_DOM_RELEASE rises and the sticky flag is set. This releases the bus as a transceiver's TXD
+Bit error: in the sample clock, when the latched enable is 1, the mode is not LISTEN_ONLY and the
+transmit level differs from the sample value (`Triple sampling`_), ``o_bit_error`` is high in the
+next clock (with ``o_sample_point``).
+
+Transmit dominant timeout: the transmit level is never dominant for more than D + 1 consecutive
+clocks. In the (D + 1)-th consecutive dominant clock the output flop is loaded recessive, the release
+level TX_DOM_RELEASE rises and the sticky flag is set. This releases the bus as a transceiver's TXD
 timeout does ("ARINC 825-2007 airborne CAN protocol", section 2.4). While released, ``o_can_tx``
 stays recessive; the release ends at the first transmit point at which ``i_tx_bit`` is recessive,
 and the following transmit points drive normally. A transmit point with a dominant bit while
-released keeps the output recessive and the release on.
+released keeps the output recessive and the release on. The timeout works the same in every mode;
+in LOOPBACK_INTERNAL it watches the transmit level that feeds the receive path.
+
+Loop-delay measurement
+----------------------
+
+In NORMAL and LOOPBACK_EXTERNAL ``tx_ctrl`` measures the node's own loop delay: TXD through the
+transceiver and the cable and back to RXD.
+
+* Start: a clock in which ``o_can_tx`` goes from recessive to dominant (the pin flop is loaded
+  dominant while it holds recessive) arms the measurement; the count is 0 in the first dominant
+  clock of the pin and rises by one every clock (saturating at 0xFFFF).
+* End: the first clock with ``rx_fall`` while armed. With count M in that clock and
+  LAT = S + P + 1 = P + 3 clocks (synchronizer, filter, and the clock in which the pin changes),
+  M >= LAT records a measurement: ``o_loop_valid`` is high in the next clock with
+  ``o_loop_delay`` = M - LAT. An edge with M < LAT cannot be the node's echo and disarms without a
+  record. A sample clock while armed without ``rx_fall`` closes the window without a record (an
+  echo that never comes is a bit error already).
+* Late echo: a recorded echo whose edge clock has segment PHASE_SEG1 or PHASE_SEG2 (position at or
+  after (1 + PROP_SEG) x P, the end of PROP_SEG) also raises ``o_loop_late``, the event of the flag
+  LOOP_DELAY_LATE: the node's own loop delay has used the arbitration budget of PROP_SEG.
+
+With the pin changing right after a clock edge and the echo arriving L ns later, the register reads
+floor(L / 25 ns): within one clock of the pin-to-pin delay, never above it. For a bit that starts
+at its transmit point the pin goes dominant at position 2, so the echo is late exactly when
+
+  LOOP_DELAY >= PROP_SEG x P - S - 3 clocks, the *own-loop budget*: 35 clocks = 875 ns with the
+  defaults.
+
+LOOP_DELAY_LAST holds the latest record, LOOP_DELAY_MAX the largest since reset or CLEAR_COUNTERS.
+In LISTEN_ONLY and LOOPBACK_INTERNAL the pin never goes dominant and nothing is measured.
+
+Operating modes
+===============
+
+The mode is a configuration field like the five timing fields: written to SHADOW_MODE, checked and
+committed with the timing set at the idle bit boundary (`Configuration`_), so that a mode change
+never cuts a frame. Reset gives NORMAL.
+
+==================  ====  ====================================================================
+mode                code  behaviour
+==================  ====  ====================================================================
+NORMAL              0     as described above
+LISTEN_ONLY         1     transmit level and ``o_can_tx`` held recessive in every clock, whatever
+                          ``i_tx_bit`` and ``i_tx_enable`` say; no bit error; synchronization,
+                          sampling, the bus monitor and every diagnostic run. Since the node never
+                          drives dominant, the transmitter rule never applies.
+LOOPBACK_INTERNAL   2     the receive filter takes the transmit level instead of the synchronized
+                          pin (the selection is after the synchronizer, so no asynchronous signal
+                          is multiplexed); ``o_can_tx`` is held recessive and ``i_can_rx`` is
+                          ignored. The transmit level reaches ``rx_level`` P + 1 clocks after it
+                          changes. Transmit timeout, transmitter rule and bit error work as in
+                          NORMAL.
+LOOPBACK_EXTERNAL   3     drives and receives the pins as NORMAL
+==================  ====  ====================================================================
+
+Codes 4 .. 255 are refused at commit. The committed mode is the output ``o_mode`` and STATUS2 bits
+2..1. The holds act on the flops in the clock after the commit, the first clock of the next bit.
 
 Configuration
 =============
 
-Five 8-bit timing fields: PRESCALER, PROP_SEG, PHASE_SEG1, PHASE_SEG2, SJW (``timing_t``).
+Seven 8-bit fields: the five timing fields PRESCALER, PROP_SEG, PHASE_SEG1, PHASE_SEG2, SJW
+(``timing_t``), and MODE and SAM (``mode_cfg_t``).
 
 ==============  ===========  ===============================================
 field           legal        why
@@ -373,26 +483,32 @@ PROP_SEG        1 .. 32      quanta
 PHASE_SEG1      1 .. 16      quanta
 PHASE_SEG2      2 .. 16      two quanta of information processing time
 SJW             1 .. 16      and SJW <= PHASE_SEG2
+MODE            0 .. 3       ``op_mode_e``; reset NORMAL (0)
+SAM             0 .. 1       1 = triple sampling; reset 0
 ==============  ===========  ===============================================
 
-A set is *refused* when a field is outside its range or SJW > PHASE_SEG2; nothing else refuses it.
+A set is *refused* when a field is outside its range, SJW > PHASE_SEG2, or the parity of a shadow
+field does not match the parity stored with its write (`Integrity`_); nothing else refuses it.
 
 Shadow and active sets:
 
 * SPI writes go to the shadow registers (any 8-bit value is stored) and set *pending*.
 * After every shadow write ``cfg`` recomputes the shadow set's derived values with a sequential
-  shift-and-add multiplier (at most 16 clocks); the commit waits for it.
+  shift-and-add multiplier and then their parity. With the write in clock w (``o_shadow_written``
+  high), the derived values and their parity are *ready* from clock w + 11; a write in between
+  restarts the count. The commit waits for ready.
 * Commit condition, all in one clock: pending, derived values ready, the last clock of a bit that
   ends normally (``bit_end``: position N - 1 and ``ACT_NONE``), bus idle, no SPI frame in progress
   (``busy`` low), filter ``pending`` low and ``rx_level`` recessive.
 * At commit the whole shadow set is checked. Accepted: the active set and its derived values change
-  together at the end of that clock, so the next bit is the first with the new timing, and the flag
-  CONFIG_COMMITTED is set. Refused: the active set is unchanged, the flag CONFIG_REFUSED is set and
+  together at the end of that clock, so the next bit is the first with the new timing and mode, and
+  the flag CONFIG_COMMITTED is set. Refused: the active set is unchanged, the flag CONFIG_REFUSED is set and
   its counter counts. Either way pending clears; the shadow keeps what was written.
 * STATUS.SHADOW_VALID shows whether the current shadow set would be accepted.
 * A write in the middle of a frame therefore takes effect only after that frame and 11 recessive
   bits. If the bus never goes idle, pending stays set and the active set does not change.
-* Reset puts the parameter values in shadow and active sets and clears pending.
+* Reset puts the parameter values (and NORMAL, SAM 0) in shadow and active sets and clears
+  pending.
 
 SPI port
 ========
@@ -424,7 +540,7 @@ Frame: a command byte, bit 7 = 1 for write and 0 for read, bits 6..0 the address
 * Reads: MISO is 0 during the command byte. Each data byte is fetched when the previous byte's last
   bit is sampled and its MSB is driven at once; every later bit is driven after the SCLK rise that
   sampled the previous one, about 3 clocks after that rise, leaving the master at least 4 clocks of
-  set-up at 5 MHz. Registers 0x18..0x21 (counters and phase errors) are read from a snapshot taken
+  set-up at 5 MHz. Registers 0x18..0x2F (counters and statistics) are read from a snapshot taken
   when the command byte of a read frame completes, so a 16-bit value read in one frame is
   consistent; other registers are read live when their byte is fetched. Reads have no side effects.
 * ``o_spi_miso_oe`` is the synchronized CS_n inverted: high while a frame is in progress (with the
@@ -436,6 +552,53 @@ Frame: a command byte, bit 7 = 1 for write and 0 for read, bits 6..0 the address
 * Unmapped addresses read 0x00 and ignore writes; read-only registers ignore writes. Neither drops
   the frame.
 
+CRC-protected frames
+--------------------
+
+CONTROL.SPI_CRC_EN selects the frame format. The slave takes the bit when it sees a frame start
+(synchronized CS_n fall), so a write to it takes effect from the next frame; the frame that writes it
+is checked by the rule in force at its start.
+
+CRC-8: polynomial x^8 + x^2 + x + 1 (0x07), initial value 0xFF, bits processed MSB first as they
+are shifted, no reflection, no final XOR. Its Hamming distance is 4 for codewords up to 127 bits
+(the x + 1 factor catches every odd number of bit errors, and the degree-7 primitive factor gives
+x a period of 127), so every 1-, 2- and 3-bit error in any frame of this port (at most 88 bits) is
+detected. With no final XOR, running the CRC over a message followed by its own CRC byte leaves 0.
+
+* Write frame: ``CMD, D0 .. D(n-1), CRC`` with CRC over CMD and the data bytes. The slave runs the
+  CRC over every MOSI bit of the frame; the frame is good when the CRC over all its bytes, the last
+  (the CRC byte) included, is 0. The data byte count is the number of bytes after CMD less one.
+* Read frame: MOSI carries ``CMD, LEN`` and then don't-care bytes; MISO carries 0x00 during CMD,
+  then ``D0 .. D(LEN-1), CRC`` with CRC over CMD and the LEN returned data bytes. D0 goes out
+  during the LEN byte (it is fetched when CMD completes, as without CRC), so the slave knows LEN
+  before it needs to choose the byte after D0: after data byte j - 1 the slave sends D(j) while
+  j < LEN, the CRC when j = LEN, and 0x00 after it. LEN must be 1 .. ``SPI_MAX_BYTES``.
+* Drop rules at CS_n rise, in this order, with CRC on:
+
+  1. SCLK rise count not a multiple of 8, or no byte after CMD: dropped (SPI_DROPPED, counted), as
+     without CRC;
+  2. write frame whose CRC over all bytes is not 0: *CRC error*, dropped whole: no register
+     changes, SPI_CRC_ERROR_COUNT counts and the flag SPI_CRC_ERROR is set; SPI_DROP_COUNT does not
+     count it;
+  3. write frame with a good CRC and a data byte count outside 1 .. ``SPI_MAX_BYTES``, or read frame
+     whose LEN is outside 1 .. ``SPI_MAX_BYTES`` or whose byte count after CMD is not LEN + 1:
+     dropped (SPI_DROPPED, counted).
+
+  A dropped read frame has no side effect besides the count and the flag, as without CRC.
+* A frame cut short at a byte boundary before its CRC byte is caught unless its last byte happens
+  to equal the CRC of the bytes before it: one frame in 256 of such truncations passes as a shorter
+  good frame. The CRC has no length field to catch that case.
+
+Worked examples (computed by ``tests/olive_sync/common/spi_crc8.py``, a Python model independent of
+the RTL):
+
+======================================================  ======================================
+frame                                                   bytes
+======================================================  ======================================
+write the default timing set to 0x08 .. 0x0C            MOSI ``88 05 08 04 03 03 CC``
+read ID (0x00), LEN 1                                   MOSI ``00 01 00``, MISO ``00 5C 44``
+======================================================  ======================================
+
 Register map
 ============
 
@@ -444,8 +607,11 @@ addr     name                        access  reset       fields
 =======  ==========================  ======  ==========  ==================================================
 0x00     ID                          RO      0x5C        block identifier
 0x01     VERSION                     RO      0x10        major 1, minor 0
-0x02     CONTROL                     RW      0x00        bit 0 CLEAR_COUNTERS: writing 1 clears 0x18..0x21;
-                                                         reads 0. Bits 7..1 reserved, read 0
+0x02     CONTROL                     RW      0x00        bit 0 CLEAR_COUNTERS: writing 1 clears 0x18..0x2F,
+                                                         reads 0; bit 1 LOCK: writing 1 sets it, only reset
+                                                         clears it, reads back; bit 2 SPI_CRC_EN: reads
+                                                         back, in force from the next frame. Bits 7..3
+                                                         reserved, read 0
 0x03     STATUS                      RO      0x08        bit 0 BUS_IDLE, 1 HS_ENABLED, 2 SHADOW_PENDING,
                                                          3 SHADOW_VALID, 4 BUS_DOM_TIMEOUT, 5 TX_DOM_RELEASE,
                                                          7..6 SEGMENT (0 SYNC, 1 PROP, 2 PHASE1, 3 PHASE2)
@@ -453,17 +619,26 @@ addr     name                        access  reset       fields
                                                          2 TX_DOM_TIMEOUT, 3 CONFIG_REFUSED,
                                                          4 CONFIG_COMMITTED, 5 SPI_DROPPED,
                                                          6 RESYNC_LIMITED, 7 reserved (0)
-0x05     IRQ_MASK                    RW      0x00        one bit per FLAGS bit; bit 7 reads 0
-0x08     SHADOW_PRESCALER            RW      PRESC.      any value; checked at commit
-0x09     SHADOW_PROP_SEG             RW      PROP_SEG
-0x0A     SHADOW_PHASE_SEG1           RW      PHASE_SEG1
-0x0B     SHADOW_PHASE_SEG2           RW      PHASE_SEG2
-0x0C     SHADOW_SJW                  RW      SJW
+0x05     IRQ_MASK                    RW (L)  0x00        one bit per FLAGS bit; bit 7 reads 0
+0x06     FLAGS2                      W1C     0x00        bit 0 LOOP_DELAY_LATE, 1 LOCKED_WRITE,
+                                                         2 CONFIG_FAULT, 3 SPI_CRC_ERROR, 7..4 reserved (0)
+0x07     IRQ_MASK2                   RW (L)  0x00        one bit per FLAGS2 bit; bits 7..4 read 0
+0x08     SHADOW_PRESCALER            RW (L)  PRESC.      any value; checked at commit
+0x09     SHADOW_PROP_SEG             RW (L)  PROP_SEG
+0x0A     SHADOW_PHASE_SEG1           RW (L)  PHASE_SEG1
+0x0B     SHADOW_PHASE_SEG2           RW (L)  PHASE_SEG2
+0x0C     SHADOW_SJW                  RW (L)  SJW
+0x0D     SHADOW_MODE                 RW (L)  0x00        operating mode code, 0..3 accepted
+0x0E     SHADOW_SAM                  RW (L)  0x00        triple sampling, 0..1 accepted
+0x0F     STATUS2                     RO      0x00        bit 0 FAIL_SILENT, 2..1 MODE (active),
+                                                         3 SAM (active), 7..4 read 0
 0x10     ACTIVE_PRESCALER            RO      PRESC.      the timing in use
 0x11     ACTIVE_PROP_SEG             RO      PROP_SEG
 0x12     ACTIVE_PHASE_SEG1           RO      PHASE_SEG1
 0x13     ACTIVE_PHASE_SEG2           RO      PHASE_SEG2
 0x14     ACTIVE_SJW                  RO      SJW
+0x15     ACTIVE_MODE                 RO      0x00        the mode in use
+0x16     ACTIVE_SAM                  RO      0x00        the triple-sampling switch in use
 0x18     BIT_ERROR_COUNT_LO          RO      0x00        16-bit, saturates at 0xFFFF
 0x19     BIT_ERROR_COUNT_HI          RO      0x00
 0x1A     RESYNC_LIMITED_COUNT_LO     RO      0x00        16-bit, resyncs limited by SJW, saturates
@@ -474,21 +649,106 @@ addr     name                        access  reset       fields
 0x1F     PHASE_ERROR_LAST_HI         RO      0x00
 0x20     PHASE_ERROR_MAX_LO          RO      0x00        largest magnitude, unsigned 16-bit, clocks
 0x21     PHASE_ERROR_MAX_HI          RO      0x00
+0x22     PHASE_ERROR_LATE_MAX_LO     RO      0x00        largest late error (e >= 0), signed 16-bit
+0x23     PHASE_ERROR_LATE_MAX_HI     RO      0x00
+0x24     PHASE_ERROR_EARLY_MAX_LO    RO      0x00        most negative early error (e < 0), signed
+0x25     PHASE_ERROR_EARLY_MAX_HI    RO      0x00        16-bit; 0 until an early edge is measured
+0x26     RESYNC_COUNT_LO             RO      0x00        16-bit, every ``o_resync``, saturates
+0x27     RESYNC_COUNT_HI             RO      0x00
+0x28     HARD_SYNC_COUNT_LO          RO      0x00        16-bit, every ``o_hard_sync``, saturates
+0x29     HARD_SYNC_COUNT_HI          RO      0x00
+0x2A     LOOP_DELAY_LAST_LO          RO      0x00        16-bit, clocks, latest loop-delay record
+0x2B     LOOP_DELAY_LAST_HI          RO      0x00
+0x2C     LOOP_DELAY_MAX_LO           RO      0x00        16-bit, clocks, largest record
+0x2D     LOOP_DELAY_MAX_HI           RO      0x00
+0x2E     LOCKED_WRITE_COUNT          RO      0x00        8-bit, frames with a locked write, saturates
+0x2F     SPI_CRC_ERROR_COUNT         RO      0x00        8-bit, frames with a CRC error, saturates
 other    (unmapped)                          0x00        reads 0x00, writes ignored
 =======  ==========================  ======  ==========  ==================================================
 
-STATUS reset value 0x08: only SHADOW_VALID is set (the parameter set is legal).
+(L): ignored while CONTROL.LOCK is set (`Integrity`_). STATUS reset value 0x08: only SHADOW_VALID is
+set (the parameter set is legal); STATUS2 resets to 0x00 (NORMAL, SAM off, not fail-silent).
 
 Flags are sticky: an event sets its bit; writing 1 clears it; an event in the clock of the clearing
 write wins. Flag events: BIT_ERROR on ``o_bit_error``; BUS_DOM_TIMEOUT on the rise of the bus
 timeout level; TX_DOM_TIMEOUT when the transmit release starts; CONFIG_REFUSED and
 CONFIG_COMMITTED at commit; SPI_DROPPED on a dropped frame; RESYNC_LIMITED on ``ACT_LENGTHEN`` or
-``ACT_SHORTEN``. ``o_irq`` is a flop loaded from the next flag and mask values, so it is high exactly
-while a flag with its mask bit set reads 1 (from the clock after the event).
+``ACT_SHORTEN``; LOOP_DELAY_LATE on a late echo; LOCKED_WRITE on an applied frame that carried a
+locked write; CONFIG_FAULT when FAIL_SILENT rises; SPI_CRC_ERROR on a CRC error. ``o_irq`` is a flop
+loaded from the next flag and mask values of both flag registers, so it is high exactly while a flag
+with its mask bit set reads 1 (from the clock after the event).
 
 The phase-error registers take every eligible edge that is not a hard sync, e = 0 and edges ignored
-under the transmitter rule included: LAST holds its e, MAX the largest ``|e|`` since reset or
-CLEAR_COUNTERS. Counters saturate. CLEAR_COUNTERS takes priority over an event in the same clock.
+under the transmitter rule included: LAST holds its e, MAX the largest ``|e|``, LATE_MAX the largest
+e >= 0 and EARLY_MAX the most negative e < 0, since reset or CLEAR_COUNTERS. RESYNC_COUNT counts
+full and limited resyncs alike, HARD_SYNC_COUNT every hard sync (one per frame on a clean bus).
+Counters saturate. CLEAR_COUNTERS takes priority over an event in the same clock. Registers
+0x18..0x2F are read from the snapshot of `SPI port`_.
+
+Integrity
+=========
+
+Aircraft electronics see single-event upsets in flops and corrupted transfers on the host link.
+Three features guard the configuration and the register port.
+
+Configuration lock
+------------------
+
+CONTROL.LOCK is set by a write with bit 1 = 1 and cleared only by reset; writing 0 to it does
+nothing. While it is set, writes to the *locked registers* IRQ_MASK, IRQ_MASK2 and 0x08..0x0E (the
+shadow timing, mode and triple-sampling registers) are ignored: the bytes are discarded, the shadow
+is not marked written, pending does not change. An applied write frame that carries one or more
+locked bytes counts once in LOCKED_WRITE_COUNT and sets the flag LOCKED_WRITE; the rest of the frame
+(CONTROL, FLAGS, FLAGS2) is applied as usual. Reads, flag clearing and CLEAR_COUNTERS keep working.
+The lock that applies is the one in force before the frame: a frame that sets LOCK and writes the
+shadow in one go is applied whole. A dropped frame is dropped, locked or not, and is not counted as
+a locked write.
+
+Parity on the active configuration
+----------------------------------
+
+Every field of the configuration and every derived value carries an odd parity bit (the bit makes
+the number of ones in value and bit odd): seven field bits (``fields_parity``) and seven derived
+bits (``derived_parity``), in the bit orders of ``olive_sync_pkg``.
+
+* The shadow carries parity from its write: ``regs`` stores the parity of each byte written to
+  0x08..0x0E with it (``o_shadow_parity``); at reset it holds the parity of the reset values.
+* ``cfg`` computes the parity of the shadow's derived values when it prepares them (after the
+  multiplier, within the 11 clocks of `Configuration`_).
+* At commit a shadow set whose stored field parity differs from the parity of its fields is refused
+  like an illegal set (CONFIG_REFUSED, counted); SHADOW_VALID is 0 for it. An accepted commit loads
+  the active fields with their stored parity (carried, not recomputed) and the derived values with
+  their prepared parity.
+* In every clock ``cfg`` recomputes the parity of the active fields and derived values and compares
+  it with the stored bits. A mismatch in clock f sets FAIL_SILENT from clock f + 1 (``o_fail_silent``,
+  STATUS2 bit 0) and raises ``o_config_fault_set`` in clock f + 1, the event of the sticky flag
+  CONFIG_FAULT; the flag reads 1 and ``o_irq`` rises (when IRQ_MASK2 bit 2 is set) from clock f + 2.
+* While FAIL_SILENT is set, ``tx_ctrl`` holds the transmit level and ``o_can_tx`` recessive
+  (from clock f + 2); reception, synchronization, sampling and the diagnostics run on with whatever
+  the active set holds. FAIL_SILENT clears at the end of the clock of the next accepted commit (the
+  host rewrites the shadow, and the commit follows at the idle bit boundary as always) or by reset.
+  A refused commit leaves it set. The flag rises once per fault; a mismatch that persists does not
+  set it again after a clear.
+* An upset that leaves the active set unable to reach its sample point (for example one that moves
+  SP beyond the bit end) also stops the bus-idle count, so no commit can follow: reset is then the
+  only recovery. The node stays fail-silent meanwhile.
+
+CRC on SPI frames
+-----------------
+
+See `CRC-protected frames`_.
+
+Top-level assertions
+====================
+
+``olive_sync_top`` ends with assertions on the invariants that span units, all seen at the pins or
+the unit boundaries: transmit and sample points alternate; ``o_can_tx`` changes only in the clock
+after a transmit point, at a dominant-timeout release, at a fail-silent hold or at a mode change;
+``o_hard_sync`` and ``o_resync`` never come together; the active set changes only at the end of a
+bit on an idle bus; ``o_irq`` equals the OR of both flag registers masked; ``o_can_tx`` is
+recessive in LISTEN_ONLY, LOOPBACK_INTERNAL and FAIL_SILENT. Assertions whose invariant assumes an
+intact configuration are disabled while ``cfg`` reports a configuration fault (``o_config_fault``:
+a parity mismatch now, or FAIL_SILENT).
 
 Unit interfaces
 ===============
@@ -498,45 +758,60 @@ All units have ``i_clk`` and ``i_rst_n``. Types are from ``olive_sync_pkg``.
 ``olive_sync_sync #(RESET_LEVEL)``: ``i_async`` -> ``o_sync`` (two flops, both reset to
 RESET_LEVEL).
 
-``olive_sync_rx_filter``: in ``i_rx_sync``, ``i_prescaler [7:0]``; out ``o_rx_level`` (flop, reset
-1), ``o_rx_fall`` (flop strobe, first dominant clock of ``o_rx_level``), ``o_pending`` (count
-non-zero).
+``olive_sync_rx_filter``: in ``i_rx_sync``, ``i_tx_level`` (transmit level of ``tx_ctrl``),
+``i_loopback`` (active mode is LOOPBACK_INTERNAL: filter ``i_tx_level`` instead of ``i_rx_sync``),
+``i_prescaler [7:0]``; out ``o_rx_level`` (flop, reset 1), ``o_rx_fall`` (flop strobe, first
+dominant clock of ``o_rx_level``), ``o_pending`` (count non-zero).
 
 ``olive_sync_resync``: in ``i_rx_fall``, ``i_position [POS_W-1:0]``, ``i_segment``,
 ``i_prev_sample`` (``o_sampled_bit`` of ``seg_fsm``), ``i_sample_now``, ``i_hs_enable``,
-``i_tx_dominant``, ``i_derived`` (``timing_derived_t``); out ``o_action`` (combinational),
-``o_hard_sync`` and ``o_resync`` (flop strobes), ``o_limited`` (flop strobe), ``o_phase_valid``
-(flop strobe) with ``o_phase_error [PHASE_W-1:0]`` (flop, signed).
+``i_tx_dominant`` (transmit level dominant), ``i_derived`` (``timing_derived_t``),
+``i_config_fault`` (assertions only); out ``o_action`` (combinational), ``o_hard_sync`` and
+``o_resync`` (flop strobes), ``o_limited`` (flop strobe), ``o_phase_valid`` (flop strobe) with
+``o_phase_error [PHASE_W-1:0]`` (flop, signed).
 
-``olive_sync_seg_fsm``: in ``i_derived``, ``i_action``, ``i_rx_level``; out ``o_position`` and
-``o_segment`` (flops), ``o_sample_now`` and ``o_bit_end`` (combinational), ``o_tx_point``,
+``olive_sync_seg_fsm``: in ``i_derived``, ``i_action``, ``i_rx_level``, ``i_sam`` (active triple
+sampling), ``i_config_fault`` (assertions only); out ``o_position`` and ``o_segment`` (flops),
+``o_sample_now``, ``o_sample_value`` and ``o_bit_end`` (combinational), ``o_tx_point``,
 ``o_sample_point`` (flop strobes), ``o_sampled_bit`` (flop, reset 1). Reset: position 0, segment
-SEG_SYNC, so the first clock after reset is a bit start.
+SEG_SYNC, both triple-sampling marks clear, so the first clock after reset is a bit start.
 
-``olive_sync_bus_mon #(DOM_TIMEOUT_CLKS)``: in ``i_sample_now``, ``i_rx_level``; out
-``o_hs_enable``, ``o_bus_idle``, ``o_dom_timeout`` (flop levels), ``o_dom_timeout_set`` (flop
-strobe).
+``olive_sync_bus_mon #(DOM_TIMEOUT_CLKS)``: in ``i_sample_now``, ``i_sample_value`` (counted at the
+sample clock), ``i_rx_level`` (for the dominant timeout); out ``o_hs_enable``, ``o_bus_idle``,
+``o_dom_timeout`` (flop levels), ``o_dom_timeout_set`` (flop strobe).
 
 ``olive_sync_tx_ctrl #(DOM_TIMEOUT_CLKS)``: in ``i_tx_point`` (``o_tx_point`` of ``seg_fsm``),
-``i_tx_bit``, ``i_tx_enable``, ``i_sample_now``, ``i_rx_level``; out ``o_can_tx`` (flop, reset 1),
-``o_bit_error`` (flop strobe), ``o_tx_timeout_set`` (flop strobe), ``o_tx_released`` (flop level).
+``i_tx_bit``, ``i_tx_enable``, ``i_sample_now``, ``i_sample_value``, ``i_rx_fall``, ``i_segment``,
+``i_prescaler [7:0]``, ``i_mode`` (``op_mode_e``), ``i_fail_silent``; out ``o_can_tx`` (pin flop,
+reset 1), ``o_tx_level`` (transmit-level flop, reset 1), ``o_bit_error`` (flop strobe),
+``o_tx_timeout_set`` (flop strobe), ``o_tx_released`` (flop level), ``o_loop_valid`` (flop strobe)
+with ``o_loop_delay [15:0]`` (flop), ``o_loop_late`` (flop strobe, only with ``o_loop_valid``).
 
 ``olive_sync_spi_slave #(MAX_BYTES)``: in ``i_sclk``, ``i_cs_n``, ``i_mosi`` (synchronized),
-``i_rd_data [7:0]``; out ``o_miso``, ``o_miso_oe`` (flops), ``o_rd_addr [6:0]``, ``o_rd_snapshot``
-(strobe), ``o_wr_apply`` (flop strobe) with ``o_wr_addr [6:0]``, ``o_wr_count [3:0]`` (1..8) and
-``o_wr_data [63:0]`` (byte k in bits 8k+7..8k, for address ``o_wr_addr`` + k), ``o_drop`` (flop
-strobe), ``o_busy``.
+``i_rd_data [7:0]``, ``i_crc_enable`` (CONTROL.SPI_CRC_EN); out ``o_miso``, ``o_miso_oe`` (flops),
+``o_rd_addr [6:0]``, ``o_rd_snapshot`` (strobe), ``o_wr_apply`` (flop strobe) with
+``o_wr_addr [6:0]``, ``o_wr_count [3:0]`` (1..8) and ``o_wr_data [63:0]`` (byte k in bits
+8k+7..8k, for address ``o_wr_addr`` + k), ``o_drop`` (flop strobe), ``o_crc_error`` (flop strobe;
+at most one of apply, drop and CRC error per frame, in the same clock an apply would have),
+``o_busy``.
 
-``olive_sync_regs``: in the SPI write and read signals above; status levels (bus idle, hard sync
-enabled, shadow pending, shadow valid, bus timeout, transmit release, segment); event strobes (bit
-error, bus timeout set, transmit timeout set, refused, committed, drop, limited, phase valid with
-phase error); the active set. Out ``o_rd_data`` (combinational), ``o_shadow`` (``timing_t``),
-``o_shadow_written`` (strobe in the clock the shadow changes), ``o_irq`` (flop).
+``olive_sync_regs``: in the SPI write and read signals above and ``i_spi_crc_error``; status levels
+(bus idle, hard sync enabled, shadow pending, shadow valid, bus timeout, transmit release, segment,
+fail-silent); event strobes (bit error, bus timeout set, transmit timeout set, refused, committed,
+drop, limited, phase valid with phase error, ``i_hard_sync``, ``i_resync``, loop valid with loop
+delay, loop late, config fault set); the active set ``i_active`` and ``i_active_mode``
+(``mode_cfg_t``). Out ``o_rd_data`` (combinational), ``o_shadow`` (``timing_t``), ``o_shadow_mode``
+(``mode_cfg_t``), ``o_shadow_parity [6:0]``, ``o_shadow_written`` (strobe in the clock the shadow
+changes), ``o_spi_crc_enable`` (CONTROL.SPI_CRC_EN), ``o_irq`` (flop).
 
 ``olive_sync_cfg #(PRESCALER, PROP_SEG, PHASE_SEG1, PHASE_SEG2, SJW)``: in ``i_shadow``,
-``i_shadow_written``, ``i_bit_end``, ``i_bus_idle``, ``i_spi_busy``, ``i_rx_pending``,
-``i_rx_level``; out ``o_active`` (``timing_t``) and ``o_derived`` (``timing_derived_t``) (flops),
-``o_pending``, ``o_shadow_valid``, ``o_commit``, ``o_refused`` (flop strobes).
+``i_shadow_mode``, ``i_shadow_parity``, ``i_shadow_written``, ``i_bit_end``, ``i_bus_idle``,
+``i_spi_busy``, ``i_rx_pending``, ``i_rx_level``; out ``o_active`` (``timing_t``),
+``o_active_mode`` (``mode_cfg_t``) and ``o_derived`` (``timing_derived_t``) (flops), ``o_mode``
+(``op_mode_e``, low bits of the active mode flop), ``o_sam`` (bit 0 of the active SAM flop),
+``o_pending``, ``o_shadow_valid``, ``o_commit``, ``o_refused`` (flop strobes), ``o_fail_silent``
+(flop), ``o_config_fault_set`` (flop strobe), ``o_config_fault`` (combinational: a parity mismatch
+now, or FAIL_SILENT).
 
 Targets
 =======
@@ -573,6 +848,11 @@ Known limits
 * A glitch within one quantum after a real edge moves the sample point by up to one quantum
   (`Receive path and the glitch rule`_).
 * If the bus never goes idle for 11 bits, a shadow write never takes effect.
-* The listen-only and loopback test modes are not built; CONTROL bits 7..1 are reserved.
+* A truncation of a CRC-protected write frame at a byte boundary passes one time in 256
+  (`CRC-protected frames`_).
+* An upset that stops the sample points leaves reset as the only way out of FAIL_SILENT
+  (`Parity on the active configuration`_).
+* With SAM set and SJW <= 2, a lengthening late in PHASE_SEG1 can leave a bit with the sample-clock
+  value alone (`Triple sampling`_).
 * The bit-stream layer must present ``i_tx_bit`` within one clock of ``o_sample_point`` in the worst
   case (an early edge right after the sample point).

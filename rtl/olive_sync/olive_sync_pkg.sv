@@ -13,6 +13,9 @@ package olive_sync_pkg;
   localparam int ADDR_W = 7;
   localparam int DATA_W = 8;
   localparam int SYNC_STAGES = 2;
+  localparam int COUNT16_W = 16;
+  localparam int COUNT8_W = 8;
+  localparam int LOOP_DELAY_W = 16;
 
   // Legal ranges of the five timing fields
   localparam int PRESCALER_MIN = 1;
@@ -58,16 +61,23 @@ package olive_sync_pkg;
   localparam logic [ADDR_W-1:0] ADDR_STATUS = 7'h03;
   localparam logic [ADDR_W-1:0] ADDR_FLAGS = 7'h04;
   localparam logic [ADDR_W-1:0] ADDR_IRQ_MASK = 7'h05;
+  localparam logic [ADDR_W-1:0] ADDR_FLAGS2 = 7'h06;
+  localparam logic [ADDR_W-1:0] ADDR_IRQ_MASK2 = 7'h07;
   localparam logic [ADDR_W-1:0] ADDR_SHADOW_PRESCALER = 7'h08;
   localparam logic [ADDR_W-1:0] ADDR_SHADOW_PROP_SEG = 7'h09;
   localparam logic [ADDR_W-1:0] ADDR_SHADOW_PHASE_SEG1 = 7'h0A;
   localparam logic [ADDR_W-1:0] ADDR_SHADOW_PHASE_SEG2 = 7'h0B;
   localparam logic [ADDR_W-1:0] ADDR_SHADOW_SJW = 7'h0C;
+  localparam logic [ADDR_W-1:0] ADDR_SHADOW_MODE = 7'h0D;
+  localparam logic [ADDR_W-1:0] ADDR_SHADOW_SAM = 7'h0E;
+  localparam logic [ADDR_W-1:0] ADDR_STATUS2 = 7'h0F;
   localparam logic [ADDR_W-1:0] ADDR_ACTIVE_PRESCALER = 7'h10;
   localparam logic [ADDR_W-1:0] ADDR_ACTIVE_PROP_SEG = 7'h11;
   localparam logic [ADDR_W-1:0] ADDR_ACTIVE_PHASE_SEG1 = 7'h12;
   localparam logic [ADDR_W-1:0] ADDR_ACTIVE_PHASE_SEG2 = 7'h13;
   localparam logic [ADDR_W-1:0] ADDR_ACTIVE_SJW = 7'h14;
+  localparam logic [ADDR_W-1:0] ADDR_ACTIVE_MODE = 7'h15;
+  localparam logic [ADDR_W-1:0] ADDR_ACTIVE_SAM = 7'h16;
   localparam logic [ADDR_W-1:0] ADDR_BIT_ERROR_COUNT_LO = 7'h18;
   localparam logic [ADDR_W-1:0] ADDR_BIT_ERROR_COUNT_HI = 7'h19;
   localparam logic [ADDR_W-1:0] ADDR_RESYNC_LIMITED_COUNT_LO = 7'h1A;
@@ -78,16 +88,33 @@ package olive_sync_pkg;
   localparam logic [ADDR_W-1:0] ADDR_PHASE_ERROR_LAST_HI = 7'h1F;
   localparam logic [ADDR_W-1:0] ADDR_PHASE_ERROR_MAX_LO = 7'h20;
   localparam logic [ADDR_W-1:0] ADDR_PHASE_ERROR_MAX_HI = 7'h21;
+  localparam logic [ADDR_W-1:0] ADDR_PHASE_ERROR_LATE_MAX_LO = 7'h22;
+  localparam logic [ADDR_W-1:0] ADDR_PHASE_ERROR_LATE_MAX_HI = 7'h23;
+  localparam logic [ADDR_W-1:0] ADDR_PHASE_ERROR_EARLY_MAX_LO = 7'h24;
+  localparam logic [ADDR_W-1:0] ADDR_PHASE_ERROR_EARLY_MAX_HI = 7'h25;
+  localparam logic [ADDR_W-1:0] ADDR_RESYNC_COUNT_LO = 7'h26;
+  localparam logic [ADDR_W-1:0] ADDR_RESYNC_COUNT_HI = 7'h27;
+  localparam logic [ADDR_W-1:0] ADDR_HARD_SYNC_COUNT_LO = 7'h28;
+  localparam logic [ADDR_W-1:0] ADDR_HARD_SYNC_COUNT_HI = 7'h29;
+  localparam logic [ADDR_W-1:0] ADDR_LOOP_DELAY_LAST_LO = 7'h2A;
+  localparam logic [ADDR_W-1:0] ADDR_LOOP_DELAY_LAST_HI = 7'h2B;
+  localparam logic [ADDR_W-1:0] ADDR_LOOP_DELAY_MAX_LO = 7'h2C;
+  localparam logic [ADDR_W-1:0] ADDR_LOOP_DELAY_MAX_HI = 7'h2D;
+  localparam logic [ADDR_W-1:0] ADDR_LOCKED_WRITE_COUNT = 7'h2E;
+  localparam logic [ADDR_W-1:0] ADDR_SPI_CRC_ERROR_COUNT = 7'h2F;
 
   // First and last address served from the read snapshot; the register file decodes the
   // addresses one by one, the testbenches use the range
   /* verilator lint_off UNUSEDPARAM */
   localparam logic [ADDR_W-1:0] ADDR_SNAPSHOT_FIRST = ADDR_BIT_ERROR_COUNT_LO;
-  localparam logic [ADDR_W-1:0] ADDR_SNAPSHOT_LAST = ADDR_PHASE_ERROR_MAX_HI;
+  localparam logic [ADDR_W-1:0] ADDR_SNAPSHOT_LAST = ADDR_SPI_CRC_ERROR_COUNT;
   /* verilator lint_on UNUSEDPARAM */
 
-  // CONTROL fields
+  // CONTROL fields: CLEAR_COUNTERS is an action (reads 0), LOCK is set by writing 1 and cleared
+  // only by reset, SPI_CRC_EN takes effect from the next frame
   localparam int CONTROL_CLEAR_COUNTERS = 0;
+  localparam int CONTROL_LOCK = 1;
+  localparam int CONTROL_SPI_CRC_EN = 2;
 
   // STATUS fields
   localparam int STATUS_BUS_IDLE = 0;
@@ -97,6 +124,11 @@ package olive_sync_pkg;
   localparam int STATUS_BUS_DOM_TIMEOUT = 4;
   localparam int STATUS_TX_DOM_RELEASE = 5;
   localparam int STATUS_SEGMENT_LSB = 6;
+
+  // STATUS2 fields
+  localparam int STATUS2_FAIL_SILENT = 0;
+  localparam int STATUS2_MODE_LSB = 1;
+  localparam int STATUS2_SAM = 3;
 
   // FLAGS and IRQ_MASK fields
   localparam int FLAG_BIT_ERROR = 0;
@@ -108,10 +140,18 @@ package olive_sync_pkg;
   localparam int FLAG_RESYNC_LIMITED = 6;
   localparam int FLAG_COUNT = 7;
 
+  // FLAGS2 and IRQ_MASK2 fields
+  localparam int FLAG2_LOOP_DELAY_LATE = 0;
+  localparam int FLAG2_LOCKED_WRITE = 1;
+  localparam int FLAG2_CONFIG_FAULT = 2;
+  localparam int FLAG2_SPI_CRC_ERROR = 3;
+  localparam int FLAG2_COUNT = 4;
+
   // STATUS after reset: only SHADOW_VALID; the register file assembles STATUS from its
   // inputs, the testbenches check against this value
   /* verilator lint_off UNUSEDPARAM */
   localparam logic [DATA_W-1:0] STATUS_RESET_VALUE = 8'h08;
+  localparam logic [DATA_W-1:0] STATUS2_RESET_VALUE = 8'h00;
   /* verilator lint_on UNUSEDPARAM */
 
   // Segment state of the bit
@@ -131,6 +171,18 @@ package olive_sync_pkg;
     ACT_SHORTEN  = 3'd4
   } sync_action_e;
 
+  // Operating mode, committed with the timing set
+  typedef enum logic [1:0] {
+    MODE_NORMAL            = 2'd0,
+    MODE_LISTEN_ONLY       = 2'd1,
+    MODE_LOOPBACK_INTERNAL = 2'd2,
+    MODE_LOOPBACK_EXTERNAL = 2'd3
+  } op_mode_e;
+
+  // Legal register values of the mode and triple-sampling fields
+  localparam int MODE_MAX = 3;
+  localparam int SAM_MAX = 1;
+
   // The five timing fields, as programmed
   typedef struct packed {
     logic [FIELD_W-1:0] prescaler;
@@ -140,14 +192,50 @@ package olive_sync_pkg;
     logic [FIELD_W-1:0] sjw;
   } timing_t;
 
+  // Mode and triple-sampling fields, as programmed (register values, checked at commit)
+  typedef struct packed {
+    logic [FIELD_W-1:0] mode;  // op_mode_e code, 0..MODE_MAX
+    logic [FIELD_W-1:0] sam;   // 1 = triple sampling, 0..SAM_MAX
+  } mode_cfg_t;
+
   // Values derived from a timing set, all in clocks; computed once, held in flops
   typedef struct packed {
-    logic [FIELD_W-1:0] prescaler;  // clocks per quantum, P
-    logic [POS_W-1:0]   ps1_start;  // (1 + PROP_SEG) x P
-    logic [POS_W-1:0]   sp_pos;     // (1 + PROP_SEG + PHASE_SEG1) x P, the sample clock
-    logic [POS_W-1:0]   bit_last;   // N - 1
-    logic [POS_W-1:0]   sjw_clks;   // SJW x P
+    logic [FIELD_W-1:0] prescaler;       // clocks per quantum, P
+    logic [POS_W-1:0]   ps1_start;       // (1 + PROP_SEG) x P
+    logic [POS_W-1:0]   sp_pos;          // (1 + PROP_SEG + PHASE_SEG1) x P, the sample clock
+    logic [POS_W-1:0]   bit_last;        // N - 1
+    logic [POS_W-1:0]   sjw_clks;        // SJW x P
+    logic [POS_W-1:0]   sam_first_pos;   // SP - 2P = (PROP_SEG + PHASE_SEG1 - 1) x P
+    logic [POS_W-1:0]   sam_second_pos;  // SP - P = (PROP_SEG + PHASE_SEG1) x P
   } timing_derived_t;
+
+  // Odd parity: one bit per active field and per derived value. Field bit order: prescaler,
+  // prop_seg, phase_seg1, phase_seg2, sjw, mode, sam (bit 0 first). Derived bit order: prescaler,
+  // ps1_start, sp_pos, bit_last, sjw_clks, sam_first_pos, sam_second_pos.
+  localparam int FIELD_PARITY_W = 7;
+  localparam int DERIVED_PARITY_W = 7;
+  localparam int PARITY_PRESCALER = 0;
+  localparam int PARITY_PROP_SEG = 1;
+  localparam int PARITY_PHASE_SEG1 = 2;
+  localparam int PARITY_PHASE_SEG2 = 3;
+  localparam int PARITY_SJW = 4;
+  localparam int PARITY_MODE = 5;
+  localparam int PARITY_SAM = 6;
+  localparam int PARITY_D_PRESCALER = 0;
+  localparam int PARITY_D_PS1_START = 1;
+  localparam int PARITY_D_SP_POS = 2;
+  localparam int PARITY_D_BIT_LAST = 3;
+  localparam int PARITY_D_SJW_CLKS = 4;
+  localparam int PARITY_D_SAM_FIRST = 5;
+  localparam int PARITY_D_SAM_SECOND = 6;
+
+  // SPI frame CRC-8: polynomial x^8 + x^2 + x + 1, initial value 0xFF, MSB first, no final XOR.
+  // Hamming distance 4 up to 119 data bits, so at every frame length of this port.
+  localparam logic [7:0] SPI_CRC_POLY = 8'h07;
+  localparam logic [7:0] SPI_CRC_INIT = 8'hFF;
+
+  // Receive latency subtracted from a loop-delay count: S + P + 1 clocks (P added at run time)
+  localparam int LOOP_DELAY_FIXED_CLKS = SYNC_STAGES + 1;
 
   function automatic logic timing_is_legal(input timing_t timing);
     logic fields_in_range;
@@ -162,6 +250,58 @@ package olive_sync_pkg;
                     && (int'(timing.sjw) >= SJW_MIN)
                     && (int'(timing.sjw) <= SJW_MAX);
     return fields_in_range && (timing.sjw <= timing.phase_seg2);
+  endfunction
+
+  function automatic logic mode_cfg_is_legal(input mode_cfg_t mode_cfg);
+    return (int'(mode_cfg.mode) <= MODE_MAX) && (int'(mode_cfg.sam) <= SAM_MAX);
+  endfunction
+
+  function automatic logic field_parity(input logic [FIELD_W-1:0] value);
+    return ~^value;
+  endfunction
+
+  function automatic logic pos_parity(input logic [POS_W-1:0] value);
+    return ~^value;
+  endfunction
+
+  function automatic logic [FIELD_PARITY_W-1:0] fields_parity(input timing_t timing,
+                                                              input mode_cfg_t mode_cfg);
+    logic [FIELD_PARITY_W-1:0] parity;
+    parity[PARITY_PRESCALER] = field_parity(timing.prescaler);
+    parity[PARITY_PROP_SEG] = field_parity(timing.prop_seg);
+    parity[PARITY_PHASE_SEG1] = field_parity(timing.phase_seg1);
+    parity[PARITY_PHASE_SEG2] = field_parity(timing.phase_seg2);
+    parity[PARITY_SJW] = field_parity(timing.sjw);
+    parity[PARITY_MODE] = field_parity(mode_cfg.mode);
+    parity[PARITY_SAM] = field_parity(mode_cfg.sam);
+    return parity;
+  endfunction
+
+  function automatic logic [DERIVED_PARITY_W-1:0] derived_parity(input timing_derived_t derived);
+    logic [DERIVED_PARITY_W-1:0] parity;
+    parity[PARITY_D_PRESCALER] = field_parity(derived.prescaler);
+    parity[PARITY_D_PS1_START] = pos_parity(derived.ps1_start);
+    parity[PARITY_D_SP_POS] = pos_parity(derived.sp_pos);
+    parity[PARITY_D_BIT_LAST] = pos_parity(derived.bit_last);
+    parity[PARITY_D_SJW_CLKS] = pos_parity(derived.sjw_clks);
+    parity[PARITY_D_SAM_FIRST] = pos_parity(derived.sam_first_pos);
+    parity[PARITY_D_SAM_SECOND] = pos_parity(derived.sam_second_pos);
+    return parity;
+  endfunction
+
+  // One CRC-8 step for one bit, MSB first
+  function automatic logic [7:0] spi_crc_bit(input logic [7:0] crc, input logic data_bit);
+    return {crc[6:0], 1'b0} ^ ((crc[7] ^ data_bit) ? SPI_CRC_POLY : 8'h00);
+  endfunction
+
+  // CRC-8 over one byte, MSB first: eight single-bit steps unrolled
+  function automatic logic [7:0] spi_crc_byte(input logic [7:0] crc, input logic [7:0] data);
+    logic [7:0] value;
+    value = crc;
+    for (int bit_idx = 7; bit_idx >= 0; bit_idx--) begin
+      value = spi_crc_bit(value, data[bit_idx]);
+    end
+    return value;
   endfunction
 
   // Elaboration-time range check of integer parameters, before they are cut to field width
@@ -191,6 +331,9 @@ package olive_sync_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Reset values of the mode fields: NORMAL, triple sampling off
+  localparam mode_cfg_t MODE_CFG_RESET = '{mode: FIELD_W'(MODE_NORMAL), sam: '0};
+
   // Elaboration-time only (reset values from parameters): the products here are constants.
   // At run time cfg computes the same values with a sequential shift-and-add multiplier.
   function automatic timing_derived_t timing_derive_const(input int prescaler, input int prop_seg,
@@ -202,6 +345,8 @@ package olive_sync_pkg;
     derived.sp_pos = POS_W'((1 + prop_seg + phase_seg1) * prescaler);
     derived.bit_last = POS_W'((1 + prop_seg + phase_seg1 + phase_seg2) * prescaler - 1);
     derived.sjw_clks = POS_W'(sjw * prescaler);
+    derived.sam_first_pos = POS_W'((prop_seg + phase_seg1 - 1) * prescaler);
+    derived.sam_second_pos = POS_W'((prop_seg + phase_seg1) * prescaler);
     return derived;
   endfunction
 
