@@ -733,6 +733,11 @@ bits (``derived_parity``), in the bit orders of ``olive_sync_pkg``.
   SP beyond the bit end) also stops the bus-idle count, so no commit can follow: reset is then the
   only recovery. The node stays fail-silent meanwhile.
 
+Fault injection in the tests flips bits of these flops by name, from the testbench (a simulation
+force on the flop, outside the design): in ``cfg`` ``active_r`` (``timing_t``), ``active_mode_r``
+(``mode_cfg_t``), ``field_parity_r``, ``derived_r`` (``timing_derived_t``) and ``derived_parity_r``;
+in ``regs`` ``shadow_r`` (``timing_t``), ``shadow_mode_r`` (``mode_cfg_t``) and ``shadow_parity_r``.
+
 CRC on SPI frames
 -----------------
 
