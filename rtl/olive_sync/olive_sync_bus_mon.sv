@@ -1,5 +1,6 @@
 // Bus monitor: run of consecutive recessive sample values (hard sync enabled after 10, bus idle
-// after 11) and the bus dominant timeout on the filtered receive level.
+// after 11) and the bus dominant timeout on the filtered receive level. The sample value is the
+// one the sampled bit takes (the triple-sampling majority when that is on).
 module olive_sync_bus_mon
   import olive_sync_pkg::*;
 #(
@@ -8,6 +9,7 @@ module olive_sync_bus_mon
     input  logic i_clk,
     input  logic i_rst_n,
     input  logic i_sample_now,
+    input  logic i_sample_value,
     input  logic i_rx_level,
     output logic o_hs_enable,
     output logic o_bus_idle,
@@ -43,7 +45,7 @@ module olive_sync_bus_mon
   always_comb begin
     rec_count_nxt = rec_count_r;
     if (i_sample_now) begin
-      if (i_rx_level == DOMINANT) begin
+      if (i_sample_value == DOMINANT) begin
         rec_count_nxt = REC_COUNT_ZERO;
       end else if (rec_count_r < REC_COUNT_IDLE) begin
         rec_count_nxt = rec_count_r + REC_COUNT_STEP;
@@ -113,14 +115,19 @@ module olive_sync_bus_mon
   // A recessive sample counts up to the saturation value
   a_recessive_sample_counts : assert property (
     @(posedge i_clk) disable iff (!i_rst_n || !chk_armed_r)
-    (i_sample_now && (i_rx_level == RECESSIVE) && (rec_count_r < REC_COUNT_IDLE))
+    (i_sample_now && (i_sample_value == RECESSIVE) && (rec_count_r < REC_COUNT_IDLE))
     |=> (rec_count_r == $past(rec_count_r) + REC_COUNT_STEP));
 
   // A dominant sample clears the count and both levels from the next clock
   a_dominant_sample_clears : assert property (
     @(posedge i_clk) disable iff (!i_rst_n || !chk_armed_r)
-    (i_sample_now && (i_rx_level == DOMINANT))
+    (i_sample_now && (i_sample_value == DOMINANT))
     |=> (rec_count_r == REC_COUNT_ZERO) && !o_hs_enable && !o_bus_idle);
+
+  // A recessive sample value never clears the count, whatever the level of the sample clock
+  a_recessive_sample_keeps : assert property (
+    @(posedge i_clk) disable iff (!i_rst_n || !chk_armed_r)
+    (i_sample_now && (i_sample_value == RECESSIVE)) |=> (rec_count_r >= $past(rec_count_r)));
 
   // The two levels are exactly the thresholds of the count
   a_hs_enable_count : assert property (

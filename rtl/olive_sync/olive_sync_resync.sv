@@ -16,6 +16,8 @@ module olive_sync_resync
     /* verilator lint_off UNUSEDSIGNAL */
     input  timing_derived_t               i_derived,
     /* verilator lint_on UNUSEDSIGNAL */
+    // A parity mismatch or fail-silent: disables the checks that assume an intact active set
+    input  logic                          i_config_fault,
     output sync_action_e                  o_action,
     output logic                          o_hard_sync,
     output logic                          o_resync,
@@ -148,8 +150,10 @@ module olive_sync_resync
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (action != ACT_NONE) |-> !synced_r)
   else $error("resync: second synchronization before a sample point");
 
+  // Needs the sample clock inside PHASE_SEG1, which a corrupted active set can break
   a_sync_defers_sample :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (action != ACT_NONE) |-> !i_sample_now)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_config_fault)
+    (action != ACT_NONE) |-> !i_sample_now)
   else $error("resync: a synchronization in a clock that takes its sample");
 
   a_transmitter_rule :
@@ -195,15 +199,17 @@ module olive_sync_resync
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hard_sync_r |-> !phase_valid_r)
   else $error("resync: hard sync reported as a phase error");
 
+  // The SJWP bounds hold only for an intact active set
   a_full_within_sjw :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_config_fault)
     resync_r && !limited_r |-> (phase_magnitude <= $past(
       sjw_wide
   )))
   else $error("resync: full correction above SJWP");
 
   a_limited_beyond_sjw :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) limited_r |-> (phase_magnitude > $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_config_fault)
+    limited_r |-> (phase_magnitude > $past(
       sjw_wide
   )))
   else $error("resync: limited correction within SJWP");

@@ -1,12 +1,15 @@
 // Receive glitch filter: the filtered CAN level takes a new value only once the synchronized
 // input has shown it on P + 1 consecutive clocks, so every pulse shorter than one quantum is
-// removed and every real edge is delayed by the same fixed amount.
+// removed and every real edge is delayed by the same fixed amount. In internal loopback the
+// filter takes the transmit level instead of the synchronized pin.
 module olive_sync_rx_filter
   import olive_sync_pkg::*;
 (
     input  logic               i_clk,
     input  logic               i_rst_n,
     input  logic               i_rx_sync,
+    input  logic               i_tx_level,
+    input  logic               i_loopback,
     input  logic [FIELD_W-1:0] i_prescaler,
     output logic               o_rx_level,
     output logic               o_rx_fall,
@@ -22,6 +25,10 @@ module olive_sync_rx_filter
   logic [FIELD_W-1:0] differ_count_nxt;
   logic               rx_fall_r;
   logic               rx_fall_nxt;
+  logic               filter_in;
+
+  // The loopback selection is after the synchronizer: both sources are flops of this clock
+  assign filter_in = i_loopback ? i_tx_level : i_rx_sync;
 
   // differ_count_r is the number of consecutive earlier samples that differ from the level.
   // A sample equal to the level ends the qualification; a differing sample with P earlier
@@ -30,9 +37,9 @@ module olive_sync_rx_filter
   always_comb begin
     rx_level_nxt = rx_level_r;
     differ_count_nxt = COUNT_ZERO;
-    if (i_rx_sync != rx_level_r) begin
+    if (filter_in != rx_level_r) begin
       if (differ_count_r >= i_prescaler) begin
-        rx_level_nxt = i_rx_sync;
+        rx_level_nxt = filter_in;
       end else begin
         differ_count_nxt = differ_count_r + COUNT_STEP;
       end
@@ -100,7 +107,7 @@ module olive_sync_rx_filter
 
   // verilog_format: on
 
-  // Independent run length of the synchronized input, saturating above any legal prescaler
+  // Independent run length of the selected filter input, saturating above any legal prescaler
   localparam int CHK_RUN_W = FIELD_W + 1;
   localparam logic [CHK_RUN_W-1:0] CHK_RUN_ZERO = '0;
   localparam logic [CHK_RUN_W-1:0] CHK_RUN_ONE = CHK_RUN_W'(1);
@@ -110,11 +117,21 @@ module olive_sync_rx_filter
   logic [CHK_RUN_W-1:0] chk_prev_run_r;
   logic [CHK_RUN_W-1:0] chk_run;
   logic [CHK_RUN_W-1:0] chk_needed;
+  logic                 chk_source;
+
+  // The source the mode selects, written out apart from the design's mux
+  always_comb begin
+    if (i_loopback) begin
+      chk_source = i_tx_level;
+    end else begin
+      chk_source = i_rx_sync;
+    end
+  end
 
   // chk_run: consecutive clocks, this one included, on which the input has had its present value
   always_comb begin
     chk_run = CHK_RUN_ONE;
-    if ((i_rx_sync == chk_prev_sync_r) && (chk_prev_run_r != CHK_RUN_ZERO)) begin
+    if ((chk_source == chk_prev_sync_r) && (chk_prev_run_r != CHK_RUN_ZERO)) begin
       chk_run = (chk_prev_run_r == CHK_RUN_MAX) ? CHK_RUN_MAX : chk_prev_run_r + CHK_RUN_ONE;
     end
   end
@@ -126,22 +143,28 @@ module olive_sync_rx_filter
       chk_prev_sync_r <= RECESSIVE;
       chk_prev_run_r  <= CHK_RUN_ZERO;
     end else begin
-      chk_prev_sync_r <= i_rx_sync;
+      chk_prev_sync_r <= chk_source;
       chk_prev_run_r  <= chk_run;
     end
   end
 
   // verilog_format: off  (the formatter splits the system calls in properties over lines)
 
-  // The level holds unless the input has shown one value on P + 1 consecutive clocks
+  // The level holds unless the selected input has shown one value on P + 1 consecutive clocks
   a_level_needs_run : assert property (
     @(posedge i_clk) disable iff (!i_rst_n || !chk_armed_r)
     (chk_run < chk_needed) |=> $stable(o_rx_level));
 
-  // An input held on P + 1 consecutive clocks is the level from the next clock
+  // A selected input held on P + 1 consecutive clocks is the level from the next clock
   a_level_follows_run : assert property (
     @(posedge i_clk) disable iff (!i_rst_n || !chk_armed_r)
-    (chk_run >= chk_needed) |=> (o_rx_level == $past(i_rx_sync)));
+    (chk_run >= chk_needed) |=> (o_rx_level == $past(chk_source)));
+
+  // In internal loopback the pin is ignored: with the transmit level steady for P + 1 clocks the
+  // level is the transmit level, whatever the pin shows
+  a_loopback_ignores_pin : assert property (
+    @(posedge i_clk) disable iff (!i_rst_n || !chk_armed_r)
+    i_loopback && (chk_run >= chk_needed) |=> (o_rx_level == $past(i_tx_level)));
 
   // verilog_format: on
 `endif

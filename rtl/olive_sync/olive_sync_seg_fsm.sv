@@ -1,6 +1,6 @@
 // olive_sync segment state machine: position in the bit, prescaler count, segment state,
-// sample and transmit points and the sampled bit. Applies the synchronization action that
-// resync decides in the edge clock.
+// sample and transmit points, triple sampling and the sampled bit. Applies the synchronization
+// action that resync decides in the edge clock.
 module olive_sync_seg_fsm
   import olive_sync_pkg::*;
 (
@@ -9,9 +9,13 @@ module olive_sync_seg_fsm
     input  timing_derived_t             i_derived,
     input  sync_action_e                i_action,
     input  logic                        i_rx_level,
+    input  logic                        i_sam,
+    // A parity mismatch or fail-silent: disables the checks that assume an intact active set
+    input  logic                        i_config_fault,
     output logic            [POS_W-1:0] o_position,
     output segment_e                    o_segment,
     output logic                        o_sample_now,
+    output logic                        o_sample_value,
     output logic                        o_bit_end,
     output logic                        o_tx_point,
     output logic                        o_sample_point,
@@ -34,6 +38,15 @@ module olive_sync_seg_fsm
   logic sample_point_r;
   logic sampled_bit_r;
   logic sampled_bit_nxt;
+  // Triple sampling: the two earlier samples and their taken marks
+  logic first_sample_r;
+  logic first_sample_nxt;
+  logic first_taken_r;
+  logic first_taken_nxt;
+  logic second_sample_r;
+  logic second_sample_nxt;
+  logic second_taken_r;
+  logic second_taken_nxt;
 
   // Per-clock decode
   logic [POS_W-1:0] position_inc;
@@ -51,6 +64,12 @@ module olive_sync_seg_fsm
   logic bit_end;
   logic prescaler_is_one;
   logic quantum_last;
+  logic at_first_pos;
+  logic at_second_pos;
+  logic marks_clear;
+  logic both_taken;
+  logic sample_majority;
+  logic sample_value;
   segment_e segment_advanced;
 
   // Position arithmetic: every candidate next position is computed in parallel from the current
@@ -80,7 +99,43 @@ module olive_sync_seg_fsm
     // A restart keeps the bit (no second transmit point); a new bit starts at the edge clock
     bit_start = (position_r == POS_ZERO) || (i_action == ACT_NEW_BIT);
     bit_end = at_bit_last && (i_action == ACT_NONE);
-    sampled_bit_nxt = sample_now ? i_rx_level : sampled_bit_r;
+    sampled_bit_nxt = sample_now ? sample_value : sampled_bit_r;
+  end
+
+  // Triple sampling. The earlier samples are taken only in a clock without a synchronization;
+  // every synchronization discards them (the positions come again in the corrected timing) and
+  // every sample clock that takes its sample uses them up. The position compares need only the
+  // flops, so the action from resync drives the last gate alone.
+  always_comb begin
+    at_first_pos = (position_r == i_derived.sam_first_pos);
+    at_second_pos = (position_r == i_derived.sam_second_pos);
+    marks_clear = (i_action != ACT_NONE) || sample_now;
+    first_taken_nxt = first_taken_r;
+    first_sample_nxt = first_sample_r;
+    second_taken_nxt = second_taken_r;
+    second_sample_nxt = second_sample_r;
+    if (marks_clear) begin
+      first_taken_nxt  = 1'b0;
+      second_taken_nxt = 1'b0;
+    end else begin
+      if (at_first_pos) begin
+        first_taken_nxt  = 1'b1;
+        first_sample_nxt = i_rx_level;
+      end
+      if (at_second_pos) begin
+        second_taken_nxt  = 1'b1;
+        second_sample_nxt = i_rx_level;
+      end
+    end
+  end
+
+  // Majority of three when both earlier samples are there; with one missing the majority of the
+  // other two and the sample-clock level counted twice is that level
+  always_comb begin
+    both_taken = first_taken_r && second_taken_r;
+    sample_majority = (first_sample_r && second_sample_r) || (first_sample_r && i_rx_level)
+                    || (second_sample_r && i_rx_level);
+    sample_value = (i_sam && both_taken) ? sample_majority : i_rx_level;
   end
 
   // Forward-only segment progress for an ordinary position step
@@ -151,6 +206,10 @@ module olive_sync_seg_fsm
       tx_point_r <= 1'b0;
       sample_point_r <= 1'b0;
       sampled_bit_r <= RECESSIVE;
+      first_taken_r <= 1'b0;
+      second_taken_r <= 1'b0;
+      first_sample_r <= RECESSIVE;
+      second_sample_r <= RECESSIVE;
     end else begin
       position_r <= position_nxt;
       segment_r <= segment_nxt;
@@ -158,12 +217,17 @@ module olive_sync_seg_fsm
       tx_point_r <= bit_start;
       sample_point_r <= sample_now;
       sampled_bit_r <= sampled_bit_nxt;
+      first_taken_r <= first_taken_nxt;
+      second_taken_r <= second_taken_nxt;
+      first_sample_r <= first_sample_nxt;
+      second_sample_r <= second_sample_nxt;
     end
   end
 
   assign o_position = position_r;
   assign o_segment = segment_r;
   assign o_sample_now = sample_now;
+  assign o_sample_value = sample_value;
   assign o_bit_end = bit_end;
   assign o_tx_point = tx_point_r;
   assign o_sample_point = sample_point_r;
@@ -184,11 +248,12 @@ module olive_sync_seg_fsm
   end
 
   a_position_below_n :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) position_r <= i_derived.bit_last)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_config_fault)
+    position_r <= i_derived.bit_last)
   else $error("seg_fsm: position beyond the bit length");
 
   a_step_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_config_fault)
     (i_action == ACT_NONE) && !at_bit_last |=> int'(position_r) == int'($past(
       position_r
   )) + 1)
@@ -204,7 +269,7 @@ module olive_sync_seg_fsm
   else $error("seg_fsm: restart or new bit not followed by position 1");
 
   a_step_lengthen :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_config_fault)
     (i_action == ACT_LENGTHEN) |=> int'(position_r) == int'($past(
       position_r
   )) + 1 - int'($past(
@@ -213,7 +278,7 @@ module olive_sync_seg_fsm
   else $error("seg_fsm: lengthening is not exactly SJWP");
 
   a_step_shorten :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_config_fault)
     (i_action == ACT_SHORTEN) |=> (int'(position_r) == int'($past(
       position_r
   )) + 1 + int'($past(
@@ -240,7 +305,7 @@ module olive_sync_seg_fsm
   else $error("seg_fsm: new bit before the sample point");
 
   a_shorten_after_sp :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_config_fault)
     (i_action == ACT_SHORTEN) |-> (segment_r == SEG_PHASE2)
       && (int'(shorten_sum) <= int'(i_derived.bit_last)))
   else $error("seg_fsm: shortening outside an early edge beyond SJWP");
@@ -254,11 +319,13 @@ module olive_sync_seg_fsm
   else $error("seg_fsm: sample point wider than one clock");
 
   a_tx_alternates :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) bit_start |-> !awaiting_sample_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_config_fault)
+    bit_start |-> !awaiting_sample_r)
   else $error("seg_fsm: two transmit points without a sample point");
 
   a_sample_alternates :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sample_now |-> awaiting_sample_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_config_fault)
+    sample_now |-> awaiting_sample_r)
   else $error("seg_fsm: two sample points without a transmit point");
 
   a_restart_no_tx :
@@ -271,12 +338,13 @@ module olive_sync_seg_fsm
   else $error("seg_fsm: new bit without a transmit point");
 
   a_sample_on_quantum :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_config_fault)
     sample_now |-> (quantum_count_r == COUNT_ZERO))
   else $error("seg_fsm: sample clock off a quantum boundary");
 
   a_sample_in_phase1 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sample_now |-> (segment_r == SEG_PHASE1))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_config_fault)
+    sample_now |-> (segment_r == SEG_PHASE1))
   else $error("seg_fsm: sample clock outside PHASE_SEG1");
 
   a_bit_start_on_quantum :
@@ -285,12 +353,13 @@ module olive_sync_seg_fsm
   else $error("seg_fsm: position 0 off a quantum boundary or outside SYNC_SEG");
 
   a_count_in_sync_seg :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_config_fault)
     (segment_r == SEG_SYNC) |-> (POS_W'(quantum_count_r) == position_r))
   else $error("seg_fsm: prescaler count and position disagree in SYNC_SEG");
 
   a_count_below_prescaler :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) quantum_count_r < i_derived.prescaler)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_config_fault)
+    quantum_count_r < i_derived.prescaler)
   else $error("seg_fsm: prescaler count out of range");
 
   a_segment_forward :
@@ -305,13 +374,84 @@ module olive_sync_seg_fsm
   a_sampled_value :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     sample_now |=> sample_point_r && (sampled_bit_r == $past(
+      sample_value
+  )))
+  else $error("seg_fsm: sampled bit is not the sample value of the sample clock");
+
+  a_sampled_level_sam_off :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sample_now && !i_sam |=> (sampled_bit_r == $past(
       i_rx_level
   )))
-  else $error("seg_fsm: sampled bit is not the level of the sample clock");
+  else $error("seg_fsm: without triple sampling the sampled bit is not the level");
+
+  // verilog_format: off  (the formatter splits the system calls in properties over lines)
+
+  // Triple sampling
+  a_sam_off_level :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_sam |-> (sample_value == i_rx_level))
+  else $error("seg_fsm: sample value differs from the level with triple sampling off");
+
+  a_sam_majority :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sample_now && i_sam && first_taken_r && second_taken_r |-> (sample_value == (
+      (first_sample_r == second_sample_r) ? first_sample_r : i_rx_level)))
+  else $error("seg_fsm: sample value is not the majority of three");
+
+  a_sam_missing_level :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(first_taken_r && second_taken_r) |-> (sample_value == i_rx_level))
+  else $error("seg_fsm: sample value with a missing sample is not the level");
+
+  a_sam_marks_cleared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_action != ACT_NONE) || sample_now |=> !first_taken_r && !second_taken_r)
+  else $error("seg_fsm: triple-sampling mark kept over a synchronization or a sample clock");
+
+  a_sam_first_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_action == ACT_NONE) && !sample_now && (position_r == i_derived.sam_first_pos)
+    |=> first_taken_r && (first_sample_r == $past(i_rx_level)))
+  else $error("seg_fsm: first sample not taken at its position");
+
+  a_sam_second_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_action == ACT_NONE) && !sample_now && (position_r == i_derived.sam_second_pos)
+    |=> second_taken_r && (second_sample_r == $past(i_rx_level)))
+  else $error("seg_fsm: second sample not taken at its position");
+
+  a_sam_first_only_at_pos :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !((i_action == ACT_NONE) && (position_r == i_derived.sam_first_pos))
+    |=> $stable(first_sample_r) && (!first_taken_r || $past(first_taken_r)))
+  else $error("seg_fsm: first sample taken away from its position");
+
+  a_sam_second_only_at_pos :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !((i_action == ACT_NONE) && (position_r == i_derived.sam_second_pos))
+    |=> $stable(second_sample_r) && (!second_taken_r || $past(second_taken_r)))
+  else $error("seg_fsm: second sample taken away from its position");
+
+  // The three samples lie one quantum apart inside PROP_SEG and PHASE_SEG1
+  a_sam_positions :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_config_fault)
+    (int'(i_derived.sam_first_pos) >= int'(i_derived.prescaler))
+      && (int'(i_derived.sam_second_pos)
+          == int'(i_derived.sam_first_pos) + int'(i_derived.prescaler))
+      && (int'(i_derived.sp_pos) == int'(i_derived.sam_second_pos) + int'(i_derived.prescaler)))
+  else $error("seg_fsm: triple-sampling positions not at SP - 2P and SP - P");
+
+  // After the sample clock no earlier sample is held for the next bit
+  a_sam_marks_clear_after_sp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_config_fault)
+    (segment_r == SEG_PHASE2) |-> !first_taken_r && !second_taken_r)
+  else $error("seg_fsm: triple-sampling mark held after the sample point");
 
   a_sampled_bit_holds :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !sample_now |=> $stable(sampled_bit_r))
   else $error("seg_fsm: sampled bit changed outside a sample point");
+
+  // verilog_format: on
 `endif
 
 endmodule
