@@ -1,6 +1,6 @@
 // SPI slave, mode 0, MSB first, on pins already synchronized to i_clk: frame and bit counting,
-// staging of write frames for one atomic apply after CS_n rises, the frame drop rules, and the
-// shift-out of read data with the counter snapshot strobe.
+// staging of write frames for one atomic apply after CS_n rises, the frame drop rules, the
+// shift-out of read data with the counter snapshot strobe, and the optional CRC-8 frame format.
 module olive_sync_spi_slave
   import olive_sync_pkg::*;
 #(
@@ -12,6 +12,7 @@ module olive_sync_spi_slave
     input  logic                                  i_cs_n,
     input  logic                                  i_mosi,
     input  logic [                    DATA_W-1:0] i_rd_data,
+    input  logic                                  i_crc_enable,
     output logic                                  o_miso,
     output logic                                  o_miso_oe,
     output logic [                    ADDR_W-1:0] o_rd_addr,
@@ -21,6 +22,7 @@ module olive_sync_spi_slave
     output logic [                           3:0] o_wr_count,
     output logic [DATA_W*SPI_MAX_BYTES_LIMIT-1:0] o_wr_data,
     output logic                                  o_drop,
+    output logic                                  o_crc_error,
     output logic                                  o_busy
 );
 
@@ -34,12 +36,24 @@ module olive_sync_spi_slave
   localparam logic [BIT_CNT_W-1:0] BIT_CNT_STEP = BIT_CNT_W'(1);
   localparam logic [BIT_CNT_W-1:0] BIT_CNT_LAST = BIT_CNT_W'(DATA_W - 1);
 
-  // Data byte count, saturating one above the limit so that an over-long frame stays visible
+  // Count of the bytes after the command, saturating one above the largest legal count so that an
+  // over-long frame stays visible: MAX_BYTES data bytes, plus the CRC byte in the CRC format
   localparam int COUNT_W = 4;
   localparam logic [COUNT_W-1:0] COUNT_ZERO = '0;
   localparam logic [COUNT_W-1:0] COUNT_STEP = COUNT_W'(1);
   localparam logic [COUNT_W-1:0] COUNT_MAX = COUNT_W'(MAX_BYTES);
   localparam logic [COUNT_W-1:0] COUNT_SAT = COUNT_W'(MAX_BYTES + 1);
+  localparam logic [COUNT_W-1:0] COUNT_CRC_MIN = COUNT_W'(2);
+  localparam logic [COUNT_W-1:0] COUNT_CRC_MAX = COUNT_W'(MAX_BYTES + 1);
+  localparam logic [COUNT_W-1:0] COUNT_CRC_SAT = COUNT_W'(MAX_BYTES + 2);
+
+  // Read length of the CRC format, compared with the byte index one bit wider than the byte
+  localparam int LEN_W = DATA_W + 1;
+  localparam logic [DATA_W-1:0] LEN_ZERO = '0;
+  localparam logic [DATA_W-1:0] LEN_MAX = DATA_W'(MAX_BYTES);
+  localparam logic [LEN_W-1:0] LEN_STEP = LEN_W'(1);
+  localparam logic [DATA_W-1:0] CRC_GOOD = '0;
+  localparam logic [DATA_W-1:0] BYTE_ZERO = '0;
 
   // After reset the CS_n synchronizer shows its reset level for SYNC_STAGES clocks; only a high
   // level seen after that is the pin's own, so arming waits for it
@@ -88,13 +102,40 @@ module olive_sync_spi_slave
   logic [   ADDR_W-1:0] cmd_addr_nxt;
   logic [WR_DATA_W-1:0] wr_data_r;
   logic [WR_DATA_W-1:0] wr_data_nxt;
+  logic [  COUNT_W-1:0] count_sat;
+
+  // CRC format: mode of the frame, running CRC, write data count and read length
+  logic                 crc_mode_r;
+  logic                 crc_mode_nxt;
+  logic [   DATA_W-1:0] crc_r;
+  logic [   DATA_W-1:0] crc_nxt;
+  logic [  COUNT_W-1:0] crc_wr_count_r;
+  logic [  COUNT_W-1:0] crc_wr_count_nxt;
+  logic [   DATA_W-1:0] len_r;
+  logic [   DATA_W-1:0] len_nxt;
+  logic [   DATA_W-1:0] len_sel;
+  logic [    LEN_W-1:0] next_index;
+  logic                 send_data;
+  logic                 send_crc;
+  logic                 fold_r;
+  logic                 fold_nxt;
 
   // Frame end decision
   logic                 frame_bad;
+  logic                 crc_frame_short;
+  logic                 crc_bad;
+  logic                 crc_wr_len_bad;
+  logic                 crc_rd_len_bad;
+  logic                 crc_len_bad;
+  logic                 frame_drop;
+  logic                 frame_apply;
+  logic                 frame_crc_error;
   logic                 wr_apply_r;
   logic                 wr_apply_nxt;
   logic                 drop_r;
   logic                 drop_nxt;
+  logic                 crc_error_r;
+  logic                 crc_error_nxt;
 
   // Read shift-out
   logic                 read_frame;
@@ -102,6 +143,7 @@ module olive_sync_spi_slave
   logic [   ADDR_W-1:0] rd_addr;
   logic [   ADDR_W-1:0] rd_addr_r;
   logic [   ADDR_W-1:0] rd_addr_nxt;
+  logic [   DATA_W-1:0] tx_byte;
   logic [   DATA_W-2:0] tx_shift_r;
   logic [   DATA_W-2:0] tx_shift_nxt;
   logic                 miso_bit_nxt;
@@ -142,6 +184,10 @@ module olive_sync_spi_slave
   assign data_byte_done = byte_done && cmd_done_r;
   assign rx_byte = {rx_shift_r, i_mosi};
 
+  // The frame format is the one selected when the frame starts
+  assign crc_mode_nxt = frame_start ? i_crc_enable : crc_mode_r;
+  assign count_sat = crc_mode_r ? COUNT_CRC_SAT : COUNT_SAT;
+
   always_comb begin
     bit_cnt_nxt   = bit_cnt_r;
     rx_shift_nxt  = rx_shift_r;
@@ -168,7 +214,7 @@ module olive_sync_spi_slave
         cmd_addr_nxt  = rx_byte[ADDR_W-1:0];
       end
       if (data_byte_done) begin
-        if (data_cnt_r != COUNT_SAT) begin
+        if (data_cnt_r != count_sat) begin
           data_cnt_nxt = data_cnt_r + COUNT_STEP;
         end
         // Data byte k is staged at bits 8k+7..8k; bytes past the limit are not kept
@@ -181,11 +227,61 @@ module olive_sync_spi_slave
     end
   end
 
-  // Drop rules at the end of the frame, read and write alike
+  // CRC format. The CRC runs over every MOSI bit of a write frame, so a good frame leaves 0; for a
+  // read frame it runs over the command bits and then over each returned data byte, folded in the
+  // clock after the byte is loaded for shift-out (it is then {miso_r, tx_shift_r}). The write data
+  // count is the byte count after the command less the CRC byte: the count before each increment.
+  always_comb begin
+    crc_nxt = crc_r;
+    crc_wr_count_nxt = crc_wr_count_r;
+    len_nxt = len_r;
+    if (frame_start) begin
+      crc_nxt = SPI_CRC_INIT;
+      crc_wr_count_nxt = COUNT_ZERO;
+      len_nxt = LEN_ZERO;
+    end else begin
+      if (bit_sample && (!cmd_done_r || cmd_write_r)) begin
+        crc_nxt = spi_crc_bit(crc_r, i_mosi);
+      end
+      if (fold_r) begin
+        crc_nxt = spi_crc_byte(crc_r, {miso_r, tx_shift_r});
+      end
+      if (data_byte_done) begin
+        crc_wr_count_nxt = data_cnt_r;
+        if (data_cnt_r == COUNT_ZERO) begin
+          len_nxt = rx_byte;
+        end
+      end
+    end
+  end
+
+  // Drop rules at the end of the frame, read and write alike, without the CRC format
   assign frame_bad = (bit_cnt_r != BIT_CNT_ZERO) || (data_cnt_r == COUNT_ZERO) ||
       (data_cnt_r > COUNT_MAX);
-  assign drop_nxt = frame_end && frame_bad;
-  assign wr_apply_nxt = frame_end && !frame_bad && cmd_write_r;
+
+  // With it, in order: a frame cut inside a byte or with no byte after the command is dropped; a
+  // write frame with a bad CRC is a CRC error; then the write data count and the read length
+  assign crc_frame_short = (bit_cnt_r != BIT_CNT_ZERO) || (data_cnt_r == COUNT_ZERO);
+  assign crc_bad = cmd_write_r && (crc_r != CRC_GOOD);
+  assign crc_wr_len_bad = (data_cnt_r < COUNT_CRC_MIN) || (data_cnt_r > COUNT_CRC_MAX);
+  assign crc_rd_len_bad = (len_r == LEN_ZERO) || (len_r > LEN_MAX) ||
+      (LEN_W'(data_cnt_r) != (LEN_W'(len_r) + LEN_STEP));
+  assign crc_len_bad = cmd_write_r ? crc_wr_len_bad : crc_rd_len_bad;
+
+  always_comb begin
+    if (crc_mode_r) begin
+      frame_crc_error = !crc_frame_short && crc_bad;
+      frame_drop = crc_frame_short || (!crc_bad && crc_len_bad);
+    end else begin
+      frame_crc_error = 1'b0;
+      frame_drop = frame_bad;
+    end
+    frame_apply = cmd_write_r && !frame_drop && !frame_crc_error;
+  end
+
+  assign drop_nxt = frame_end && frame_drop;
+  assign crc_error_nxt = frame_end && frame_crc_error;
+  assign wr_apply_nxt = frame_end && frame_apply;
 
   // Reads: each data byte is fetched on the rise that samples the previous byte's last bit, the
   // first one in the snapshot clock (regs serve the captured values in that clock). The fetch
@@ -195,6 +291,27 @@ module olive_sync_spi_slave
   assign load_byte = o_rd_snapshot || (data_byte_done && read_frame);
   assign rd_addr = cmd_byte_done ? rx_byte[ADDR_W-1:0] : rd_addr_r;
 
+  // CRC format: after data byte j - 1 the byte sent is D(j) while j < LEN, the CRC when j = LEN
+  // and 0x00 after it. D0 goes out during the LEN byte; at the end of the LEN byte (index 0) the
+  // length is the byte just received.
+  assign len_sel = (data_cnt_r == COUNT_ZERO) ? rx_byte : len_r;
+  assign next_index = LEN_W'(data_cnt_r) + LEN_STEP;
+  assign send_data = !crc_mode_r || !data_byte_done || (next_index < LEN_W'(len_sel));
+  assign send_crc = next_index == LEN_W'(len_sel);
+
+  always_comb begin
+    if (send_data) begin
+      tx_byte = i_rd_data;
+    end else if (send_crc) begin
+      tx_byte = crc_r;
+    end else begin
+      tx_byte = BYTE_ZERO;
+    end
+  end
+
+  // Each data byte loaded in the CRC format is folded into the CRC in the next clock
+  assign fold_nxt = crc_mode_r && load_byte && send_data;
+
   always_comb begin
     rd_addr_nxt  = rd_addr_r;
     tx_shift_nxt = tx_shift_r;
@@ -202,8 +319,8 @@ module olive_sync_spi_slave
     if (load_byte) begin
       // The address wraps from 0x7F to 0x00 by the width of the counter
       rd_addr_nxt  = rd_addr + ADDR_STEP;
-      tx_shift_nxt = i_rd_data[DATA_W-2:0];
-      miso_bit_nxt = i_rd_data[DATA_W-1];
+      tx_shift_nxt = tx_byte[DATA_W-2:0];
+      miso_bit_nxt = tx_byte[DATA_W-1];
     end else if (bit_sample && read_frame) begin
       tx_shift_nxt = {tx_shift_r[DATA_W-3:0], 1'b0};
       miso_bit_nxt = tx_shift_r[DATA_W-2];
@@ -229,6 +346,12 @@ module olive_sync_spi_slave
       wr_data_r <= '0;
       wr_apply_r <= 1'b0;
       drop_r <= 1'b0;
+      crc_error_r <= 1'b0;
+      crc_mode_r <= 1'b0;
+      crc_r <= SPI_CRC_INIT;
+      crc_wr_count_r <= COUNT_ZERO;
+      len_r <= LEN_ZERO;
+      fold_r <= 1'b0;
       rd_addr_r <= '0;
       tx_shift_r <= '0;
       miso_r <= 1'b0;
@@ -248,6 +371,12 @@ module olive_sync_spi_slave
       wr_data_r <= wr_data_nxt;
       wr_apply_r <= wr_apply_nxt;
       drop_r <= drop_nxt;
+      crc_error_r <= crc_error_nxt;
+      crc_mode_r <= crc_mode_nxt;
+      crc_r <= crc_nxt;
+      crc_wr_count_r <= crc_wr_count_nxt;
+      len_r <= len_nxt;
+      fold_r <= fold_nxt;
       rd_addr_r <= rd_addr_nxt;
       tx_shift_r <= tx_shift_nxt;
       miso_r <= miso_nxt;
@@ -260,17 +389,20 @@ module olive_sync_spi_slave
   assign o_rd_addr = rd_addr;
   assign o_wr_apply = wr_apply_r;
   assign o_wr_addr = cmd_addr_r;
-  assign o_wr_count = data_cnt_r;
+  assign o_wr_count = crc_mode_r ? crc_wr_count_r : data_cnt_r;
   assign o_wr_data = wr_data_r;
   assign o_drop = drop_r;
+  assign o_crc_error = crc_error_r;
   // Busy from the clock the synchronized CS_n fall is seen through the clock of the apply
   assign o_busy = frame_start || frame_r || wr_apply_r;
 
   // Assertions
 
-  // A frame is either applied or dropped, never both
+  // A frame is applied, dropped or refused for its CRC, never two of them
   a_apply_drop_exclusive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_wr_apply && o_drop));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {o_wr_apply, o_drop, o_crc_error}
+  ));
 
   // The enable follows the synchronized CS_n, and MISO is 0 while it is low
   a_miso_oe_cs :
@@ -302,9 +434,43 @@ module olive_sync_spi_slave
   a_apply_after_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
       i_rst_n
-  ) && (o_wr_apply || o_drop) |-> $past(
+  ) && (o_wr_apply || o_drop || o_crc_error) |-> $past(
       frame_end
   ));
+
+  // A CRC error is reported only for a complete write frame of the CRC format, and an applied frame
+  // of that format has a good CRC
+  a_crc_error_cond :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && o_crc_error |-> $past(
+      crc_mode_r && cmd_write_r && !crc_frame_short && (crc_r != CRC_GOOD)
+  ));
+
+  a_crc_apply_good :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && o_wr_apply && crc_mode_r |-> $past(
+      crc_r == CRC_GOOD
+  ));
+
+  // The frame format changes only at a frame start
+  a_crc_mode_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && !$stable(
+      crc_mode_r
+  ) |-> $past(
+      frame_start
+  ));
+
+  // A CRC fold never meets a MOSI step: it lies between two SCLK rises of a read frame
+  a_crc_fold_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fold_r |-> read_frame && crc_mode_r);
+
+  // Without the CRC format every byte loaded for shift-out is the register read
+  a_plain_read_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !crc_mode_r |-> (tx_byte == i_rd_data));
 
   // The frame is busy through the apply clock
   a_busy_apply :
@@ -317,12 +483,18 @@ module olive_sync_spi_slave
   a_drop_strobe :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_drop |=> !o_drop);
 
+  a_crc_error_strobe :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_crc_error |=> !o_crc_error);
+
   a_snapshot_strobe :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_snapshot |=> !o_rd_snapshot);
 
   // The data byte count never passes its saturation value
   a_count_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) data_cnt_r <= COUNT_SAT);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) data_cnt_r <= COUNT_CRC_SAT);
+
+  a_plain_count_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !crc_mode_r |-> data_cnt_r <= COUNT_SAT);
 
   // No frame is tracked before the slave has seen CS_n high after reset
   a_frame_armed :
