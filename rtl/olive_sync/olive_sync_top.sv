@@ -443,6 +443,11 @@ module olive_sync_top
     @(posedge i_clk) disable iff (!i_rst_n)
     $past(i_rst_n) && ($past(mode) == MODE_LISTEN_ONLY) |-> !o_bit_error);
 
+  // The interrupt pin is exactly the OR of both flag registers under their masks
+  a_top_irq_is_masked_flags : assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    o_irq == ((|(u_regs.flags_r & u_regs.irq_mask_r)) || (|(u_regs.flags2_r & u_regs.irq_mask2_r))));
+
   // A loop-delay record needs a pin the node drives
   a_top_loop_needs_pin : assert property (
     @(posedge i_clk) disable iff (!i_rst_n)
