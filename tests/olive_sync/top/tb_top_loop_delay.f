@@ -1,6 +1,8 @@
-# Target test: arbitration with round-trip loop delays of 0 to 1.0 us
+# Target test: arbitration with round-trip loop delays of 0 to 1.0 us, the loop-delay registers,
+# and the margin past the target
 tests/olive_sync/top/olive_sync_tb_can_pkg.sv
 -f rtl/olive_sync/olive_sync.f
+tests/olive_sync/common/olive_sync_tb_spi_master.sv
 tests/olive_sync/top/olive_sync_tb_transceiver.sv
 tests/olive_sync/top/olive_sync_tb_bus.sv
 tests/olive_sync/top/olive_sync_tb_remote_node.sv

@@ -1,6 +1,8 @@
 // Target test: no arbitration disagreement for a round-trip loop delay of up to 1.0 us. The node
 // behind olive_sync (the bit-stream model) and a remote node contend with identifiers that differ
 // late in the arbitration field, each winning and losing, for delays 0 to 1000 ns in 50 ns steps.
+// Every round also checks the own loop-delay registers and the late flag over SPI; past the target
+// the sweep goes on to the first disagreement, which is reported as the margin.
 `timescale 1ns / 1ps
 module tb_top_loop_delay;
   import olive_sync_pkg::*;
@@ -36,6 +38,26 @@ module tb_top_loop_delay;
   localparam int RESET_CLOCKS = 4;
   localparam int SETTLE_BITS = 14;
   localparam int WATCHDOG_CLOCKS = 4_000_000;
+  // Margin sweep past the target, stopped at the first disagreement
+  localparam int MARGIN_MAX_NS = 2000;
+  // Loop-delay registers: one count per clock of pin-to-pin delay, floor(L / 25 ns)
+  localparam int CLOCK_PS = 25_000;
+  localparam int PS_PER_NS = 1000;
+  localparam int LOOP_LATENCY_CLOCKS = DEFAULT_PRESCALER + SYNC_STAGES + 1;
+  // Own-loop budget: a record at or above it comes after the end of PROP_SEG
+  localparam int OWN_LOOP_BUDGET_CLOCKS = DEFAULT_PROP_SEG * DEFAULT_PRESCALER - SYNC_STAGES - 3;
+  // Position of the pin's dominant edge in a bit that starts at its transmit point
+  localparam int PIN_DOMINANT_POSITION = 2;
+  localparam int SAMPLE_CLOCK = (SYNC_SEG_TQ + DEFAULT_PROP_SEG + DEFAULT_PHASE_SEG1)
+                                * DEFAULT_PRESCALER;
+  // Own loops on either side of the budget, with a short remote side: the round trip stays
+  // within the target
+  localparam int BOUNDARY_CASES = 3;
+  localparam int BOUNDARY_OWN_PS[BOUNDARY_CASES] = '{874_000, 875_000, 700_000};
+  localparam int BOUNDARY_REMOTE_NS = 100;
+  localparam int LOOP_REG_BYTES = 4;
+  localparam logic [7:0] CLEAR_COUNTERS_VALUE = 8'h01;
+  localparam logic [7:0] LOOP_LATE_MASK = 8'h01 << FLAG2_LOOP_DELAY_LATE;
 
   logic clk;
   logic rst_n;
@@ -59,6 +81,7 @@ module tb_top_loop_delay;
   logic bus_idle;
   logic hs_enabled;
   logic irq;
+  logic [1:0] mode;
 
   // Bus side
   logic remote_txd;
@@ -87,7 +110,8 @@ module tb_top_loop_delay;
       .o_resync      (resync),
       .o_bus_idle    (bus_idle),
       .o_hs_enabled  (hs_enabled),
-      .o_irq         (irq)
+      .o_irq         (irq),
+      .o_mode        (mode)
   );
 
   olive_sync_tb_bitstream #(
@@ -133,10 +157,12 @@ module tb_top_loop_delay;
       .o_txd(remote_txd)
   );
 
-  // The SPI port is not used here: held idle
-  assign spi_sclk = 1'b0;
-  assign spi_cs_n = 1'b1;
-  assign spi_mosi = 1'b0;
+  olive_sync_tb_spi_master u_spi (
+      .o_sclk(spi_sclk),
+      .o_cs_n(spi_cs_n),
+      .o_mosi(spi_mosi),
+      .i_miso(spi_miso)
+  );
 
   initial begin
     clk = 1'b0;
@@ -157,10 +183,30 @@ module tb_top_loop_delay;
   int cases;
   int rounds;
   int round_errors;
+  // Past the target a disagreement is what the margin sweep looks for, not an error
+  bit margin_phase;
+  int margin_disagreements;
+  // Own loop of the DUT side in force: its TXD, its cable both ways and its RXD
+  longint own_loop_ps;
+  int loop_checks;
+  int loop_mismatches;
+  int late_rounds;
+  int largest_own_clocks;
 
   task automatic fail(input string what);
-    errors++;
     round_errors++;
+    if (margin_phase) begin
+      margin_disagreements++;
+      $display("MARGIN %s at %0.0f ns", what, $realtime);
+    end else begin
+      errors++;
+      $display("ERROR %s at %0.0f ns", what, $realtime);
+    end
+  endtask
+
+  task automatic register_fail(input string what);
+    errors++;
+    loop_mismatches++;
     $display("ERROR %s at %0.0f ns", what, $realtime);
   endtask
 
@@ -200,6 +246,90 @@ module tb_top_loop_delay;
     u_remote_xcvr.set_delays(remote_part, remote_part);
     u_bus.set_cable(DUT_NODE, dut_part);
     u_bus.set_cable(REMOTE_NODE, remote_part);
+    own_loop_ps = longint'(loop_ns) * PS_PER_NS * share / QUARTERS;
+  endtask
+
+  // The same split with the DUT's own loop and the remote's given directly, each cut in four
+  task automatic set_own_loops(input longint dut_own_ps, input int remote_own_ns);
+    real dut_part;
+    real remote_part;
+    dut_part = real'(dut_own_ps) / (PS_PER_NS * QUARTERS);
+    remote_part = real'(remote_own_ns) / QUARTERS;
+    u_dut_xcvr.set_delays(dut_part, dut_part);
+    u_remote_xcvr.set_delays(remote_part, remote_part);
+    u_bus.set_cable(DUT_NODE, dut_part);
+    u_bus.set_cable(REMOTE_NODE, remote_part);
+    own_loop_ps = dut_own_ps;
+  endtask
+
+  // SPI pins change on falling clock edges only, away from the sampling edge
+  task automatic spi_write(input logic [ADDR_W-1:0] addr, input logic [7:0] value);
+    @(negedge clk);
+    u_spi.write_regs(addr, 1, {56'h0, value});
+  endtask
+
+  task automatic spi_read(input logic [ADDR_W-1:0] addr, input int num_bytes,
+                          output logic [63:0] data);
+    @(negedge clk);
+    u_spi.read_regs(addr, num_bytes, data);
+  endtask
+
+  // Before a round on a quiet bus: statistics and the late flag start from zero
+  task automatic clear_loop_records();
+    spi_write(ADDR_CONTROL, CLEAR_COUNTERS_VALUE);
+    spi_write(ADDR_FLAGS2, LOOP_LATE_MASK);
+  endtask
+
+  // After a round: every record is the DUT's own echo (its SOF, its bits after arbitration, the
+  // ACK it gives), or an earlier edge of the remote, which gives a smaller record. The last
+  // frame of a round holds own echoes only, so LAST and MAX both read floor(L / 25 ns).
+  task automatic check_loop_records(input string where);
+    logic [63:0] data;
+    int expected_clocks;
+    int last_clocks;
+    int max_clocks;
+    bit late_expected;
+    bit late_read;
+    expected_clocks = int'(own_loop_ps / CLOCK_PS);
+    // An echo after the sample clock closes the window: no record to check
+    if (PIN_DOMINANT_POSITION + expected_clocks + LOOP_LATENCY_CLOCKS >= SAMPLE_CLOCK) return;
+    spi_read(ADDR_LOOP_DELAY_LAST_LO, LOOP_REG_BYTES, data);
+    last_clocks = int'(data[15:0]);
+    max_clocks  = int'(data[31:16]);
+    spi_read(ADDR_FLAGS2, 1, data);
+    late_read = data[FLAG2_LOOP_DELAY_LATE];
+    late_expected = expected_clocks >= OWN_LOOP_BUDGET_CLOCKS;
+    loop_checks++;
+    cases++;
+    if (late_expected) late_rounds++;
+    if (expected_clocks > largest_own_clocks) largest_own_clocks = expected_clocks;
+    if (last_clocks != expected_clocks) begin
+      register_fail($sformatf(
+                    "%s: LOOP_DELAY_LAST %0d clocks, own loop %0.3f ns gives %0d",
+                    where,
+                    last_clocks,
+                    real'(own_loop_ps) / PS_PER_NS,
+                    expected_clocks
+                    ));
+    end
+    if (max_clocks != expected_clocks) begin
+      register_fail($sformatf(
+                    "%s: LOOP_DELAY_MAX %0d clocks, own loop %0.3f ns gives %0d",
+                    where,
+                    max_clocks,
+                    real'(own_loop_ps) / PS_PER_NS,
+                    expected_clocks
+                    ));
+    end
+    if (late_read != late_expected) begin
+      register_fail($sformatf(
+                    "%s: LOOP_DELAY_LATE %0d with a record of %0d clocks, budget %0d clocks",
+                    where,
+                    late_read,
+                    expected_clocks,
+                    OWN_LOOP_BUDGET_CLOCKS
+                    ));
+    end
   endtask
 
   // A contest pair whose identifiers first differ late: the winner frame has the dominant bit
@@ -284,7 +414,9 @@ module tb_top_loop_delay;
     int bit_errors_before;
     int excused_before;
     round_errors = 0;
-    set_loop_delay(loop_ns, share);
+    // Share 0: the delays were set by set_own_loops before the round
+    if (share > 0) set_loop_delay(loop_ns, share);
+    clear_loop_records();
     wait_bits(GAP_BITS);
     make_pair(kind, winner_frame, loser_frame);
     expected_index = first_difference(winner_frame, loser_frame);
@@ -360,6 +492,18 @@ module tb_top_loop_delay;
     if (round_errors != 0) begin
       $display("INFO failed round: loop %0d ns, DUT share %0d/4, leader %s, winner %s, kind %0d",
                loop_ns, share, node_name(dut_leads), node_name(dut_wins), kind);
+    end else begin
+      check_loop_records($sformatf(
+                         "loop %0d ns, DUT share %0d/4, leader %s, winner %s",
+                         loop_ns,
+                         share,
+                         node_name(
+                             dut_leads
+                         ),
+                         node_name(
+                             dut_wins
+                         )
+                         ));
     end
   endtask
 
@@ -386,13 +530,25 @@ module tb_top_loop_delay;
     int reset_round;
     int round_index;
     int delay_errors;
+    int target_rounds;
+    int target_frames;
+    int target_joins;
+    int margin_clean_ns;
+    int first_disagreement_ns;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
     void'($urandom(seed));
-    errors  = 0;
-    cases   = 0;
-    rounds  = 0;
-    rst_n   = 1'b0;
+    errors = 0;
+    cases = 0;
+    rounds = 0;
+    margin_phase = 1'b0;
+    margin_disagreements = 0;
+    own_loop_ps = 0;
+    loop_checks = 0;
+    loop_mismatches = 0;
+    late_rounds = 0;
+    largest_own_clocks = 0;
+    rst_n = 1'b0;
     bus_log = new();
     #1;
     u_stream.engine.log = bus_log;
@@ -409,7 +565,8 @@ module tb_top_loop_delay;
     for (int step = 0; step < DELAY_STEPS; step++) begin
       int loop_ns;
       loop_ns = step * DELAY_STEP_NS;
-      delay_errors = errors;
+      // Disagreements only: a loop-delay register mismatch is counted on its own
+      delay_errors = errors - loop_mismatches;
       for (int round = 0; round < ROUNDS_PER_DELAY; round++) begin
         // Reset in operation, between two contests
         if (round_index == reset_round) begin
@@ -424,10 +581,26 @@ module tb_top_loop_delay;
         round_index++;
         rounds++;
       end
-      if (errors != delay_errors) sweep_clean = 1'b0;
+      if (errors - loop_mismatches != delay_errors) sweep_clean = 1'b0;
       if (sweep_clean) largest_clean_ns = loop_ns;
       $display("DELAY loop=%0d ns rounds=%0d disagreements=%0d", loop_ns, ROUNDS_PER_DELAY,
-               errors - delay_errors);
+               errors - loop_mismatches - delay_errors);
+    end
+    target_rounds = rounds;
+    target_frames = bus_log.size();
+    target_joins  = u_stream.engine.joined_starts + u_remote.engine.joined_starts;
+    // The late flag at the own-loop budget: one clock below it, exactly at it, and well below
+    for (int boundary = 0; boundary < BOUNDARY_CASES; boundary++) begin
+      int loop_ns;
+      loop_ns = BOUNDARY_OWN_PS[boundary] / PS_PER_NS + BOUNDARY_REMOTE_NS;
+      for (int round = 0; round < ROUNDS_PER_DELAY; round++) begin
+        set_own_loops(BOUNDARY_OWN_PS[boundary], BOUNDARY_REMOTE_NS);
+        run_round(loop_ns, 0, round[1], round[0], (boundary + round + seed) % PAIR_KINDS);
+      end
+      $display("BOUNDARY own_loop=%0.3f ns record=%0d clocks budget=%0d clocks late_expected=%0d",
+               real'(BOUNDARY_OWN_PS[boundary]) / PS_PER_NS, BOUNDARY_OWN_PS[boundary] / CLOCK_PS,
+               OWN_LOOP_BUDGET_CLOCKS,
+               (BOUNDARY_OWN_PS[boundary] / CLOCK_PS) >= OWN_LOOP_BUDGET_CLOCKS);
     end
     check_delivery("remote to dut", u_remote.engine.sent, u_stream.engine.received);
     check_delivery("dut to remote", u_stream.engine.sent, u_remote.engine.received);
@@ -444,8 +617,51 @@ module tb_top_loop_delay;
            largest_clean_ns);
     $write("target>=%0d ns swept=0..%0d ns step %0d ns ", DELAY_TARGET_NS, DELAY_MAX_NS,
            DELAY_STEP_NS);
-    $display("rounds=%0d frames=%0d joins_in_intermission=%0d", rounds, bus_log.size(),
-             u_stream.engine.joined_starts + u_remote.engine.joined_starts);
+    $display("rounds=%0d frames=%0d joins_in_intermission=%0d", target_rounds, target_frames,
+             target_joins);
+
+    // Margin: past the target, up to the first disagreement. The bus trace ends above, so the
+    // independent decode covers the target sweep; a disagreement here is a figure, not an error.
+    margin_phase = 1'b1;
+    u_stream.engine.report_errors = 1'b0;
+    u_remote.engine.report_errors = 1'b0;
+    margin_clean_ns = (largest_clean_ns >= DELAY_TARGET_NS) ? DELAY_MAX_NS : -1;
+    first_disagreement_ns = -1;
+    for (
+        int step = DELAY_STEPS;
+        (margin_clean_ns >= 0) && (first_disagreement_ns < 0) &&
+         (step * DELAY_STEP_NS <= MARGIN_MAX_NS);
+        step++
+    ) begin
+      int loop_ns;
+      int step_disagreements;
+      loop_ns = step * DELAY_STEP_NS;
+      step_disagreements = margin_disagreements;
+      for (int round = 0; (round < ROUNDS_PER_DELAY) && (first_disagreement_ns < 0); round++) begin
+        run_round(loop_ns, SPLIT_SHARE[(step+round)%SPLITS], round[1], round[0],
+                  (step * ROUNDS_PER_DELAY + round + seed) % PAIR_KINDS);
+        if (round_errors != 0) first_disagreement_ns = loop_ns;
+      end
+      if (first_disagreement_ns < 0) margin_clean_ns = loop_ns;
+      $display("MARGIN loop=%0d ns disagreements=%0d", loop_ns,
+               margin_disagreements - step_disagreements);
+    end
+    margin_phase = 1'b0;
+    $write("FIGURE tb_top_loop_delay margin_loop_delay_without_disagreement=%0d ns ",
+           margin_clean_ns);
+    $write("first_disagreement=%0d ns (-1: none) swept=%0d..%0d ns step %0d ns ",
+           first_disagreement_ns, DELAY_MAX_NS + DELAY_STEP_NS, MARGIN_MAX_NS, DELAY_STEP_NS);
+    $display("pass criterion: none up to %0d ns", DELAY_TARGET_NS);
+    $write("FIGURE tb_top_loop_delay loop_delay_register_checks=%0d mismatches=%0d ", loop_checks,
+           loop_mismatches);
+    $write("largest_own_loop=%0d clocks (%0d ns) late_budget=%0d clocks (%0d ns) ",
+           largest_own_clocks, largest_own_clocks * CLOCK_PS / PS_PER_NS, OWN_LOOP_BUDGET_CLOCKS,
+           OWN_LOOP_BUDGET_CLOCKS * CLOCK_PS / PS_PER_NS);
+    $display("late_rounds=%0d", late_rounds);
+    if (loop_checks == 0) begin
+      errors++;
+      $display("ERROR no loop-delay record checked");
+    end
     $display("RESULT tb_top_loop_delay cases=%0d errors=%0d", cases, errors);
     if (errors == 0) $finish;
     else $fatal(1, "tb_top_loop_delay failed");
@@ -455,6 +671,10 @@ module tb_top_loop_delay;
   a_can_tx_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(can_tx))
   else $error("o_can_tx unknown");
+
+  a_mode_normal :
+  assert property (@(posedge clk) disable iff (!rst_n) mode == MODE_NORMAL)
+  else $error("o_mode %0d, the mode is never changed here", mode);
 
   a_bit_error_transmitting :
   assert property (@(posedge clk) disable iff (!rst_n) bit_error |-> sample_point)

@@ -1,0 +1,10 @@
+# Combined worst case: +/-1 % remote, 1.0 us round trip, sub-quantum noise, arbitration
+tests/olive_sync/top/olive_sync_tb_can_pkg.sv
+-f rtl/olive_sync/olive_sync.f
+tests/olive_sync/common/olive_sync_tb_spi_master.sv
+tests/olive_sync/top/olive_sync_tb_transceiver.sv
+tests/olive_sync/top/olive_sync_tb_bus.sv
+tests/olive_sync/top/olive_sync_tb_remote_node.sv
+tests/olive_sync/top/olive_sync_tb_bitstream.sv
+tests/olive_sync/top/olive_sync_tb_noise.sv
+# sigrok
