@@ -308,6 +308,9 @@ package olive_sync_tb_can_pkg;
     realtime start_time[$];
     string sender[$];
     can_frame frame[$];
+    // Comment lines for what ended without a complete frame (error or overload), in bus order
+    realtime note_time[$];
+    string note_text[$];
 
     function void add(input can_frame sent, input string node, input realtime sof_time);
       frame.push_back(sent.copy());
@@ -319,6 +322,15 @@ package olive_sync_tb_can_pkg;
       return frame.size();
     endfunction
 
+    // Kept in time order: a note is filed under the SOF of its frame or the time of its flag
+    function void add_note(input string text, input realtime when);
+      int index;
+      index = note_time.size();
+      while ((index > 0) && (note_time[index-1] > when)) index--;
+      note_text.insert(index, text);
+      note_time.insert(index, when);
+    endfunction
+
     function bit write(input string path);
       int fd;
       fd = $fopen(path, "w");
@@ -326,9 +338,21 @@ package olive_sync_tb_can_pkg;
       $fdisplay(fd, "# one line per frame completed on the bus, in bus order");
       $fwrite(fd, "# frame <std|ext> id=<hex> rtr=<0|1> dlc=<n> data=<hex bytes|-> ");
       $fdisplay(fd, "sender=<node> sof_ns=<t>");
-      foreach (frame[i]) begin
-        $fdisplay(fd, "frame %s sender=%s sof_ns=%0d", frame[i].to_string(), sender[i],
-                  longint'(start_time[i]));
+      begin
+        int next_note;
+        next_note = 0;
+        foreach (frame[i]) begin
+          while ((next_note < note_text.size()) && (note_time[next_note] < start_time[i])) begin
+            $fdisplay(fd, "# %s", note_text[next_note]);
+            next_note++;
+          end
+          $fdisplay(fd, "frame %s sender=%s sof_ns=%0d", frame[i].to_string(), sender[i],
+                    longint'(start_time[i]));
+        end
+        while (next_note < note_text.size()) begin
+          $fdisplay(fd, "# %s", note_text[next_note]);
+          next_note++;
+        end
       end
       $fclose(fd);
       return 1'b1;
@@ -388,6 +412,33 @@ package olive_sync_tb_can_pkg;
     int error_count;
     string last_error;
 
+    // Every error this node detected, with the time of the sample that showed it
+    string error_log[$];
+    realtime error_log_time[$];
+
+    // Sampled bits since the state was entered (the entering sample counts 0)
+    int bits_in_state;
+
+    // Flag raised on request: an active error flag or an overload flag in place of the bit
+    // after sample bits_in_state == request_bit of state request_state
+    bit request_armed;
+    bit request_overload;
+    link_state_e request_state;
+    int request_bit;
+    int error_flags_raised;
+    int overload_flags_raised;
+    realtime flag_raised_time[$];
+    // Dominant bits from the start of this node's flag to the first recessive bit after it: for
+    // the node that raised the first flag, the length of the superposed flags
+    int flag_lengths[$];
+
+
+    // Error episodes seen by this node: from the SOF of the frame an error interrupted (or the
+    // sample before the flag outside a frame) to the last bit of the error or overload delimiter
+    bit episode_open;
+    realtime episode_start[$];
+    realtime episode_end[$];
+
     function new(input string node_name);
       name = node_name;
       report_errors = 1'b1;
@@ -402,11 +453,20 @@ package olive_sync_tb_can_pkg;
       acks_sent = 0;
       error_count = 0;
       last_error = "";
+      bits_in_state = 0;
+      request_armed = 1'b0;
+      request_overload = 1'b0;
+      request_state = ST_IDLE;
+      request_bit = 0;
+      error_flags_raised = 0;
+      overload_flags_raised = 0;
+      episode_open = 1'b0;
       reset();
     endfunction
 
     // After reset the node integrates: eleven recessive bits before it takes part
     function void reset();
+      close_episode();
       if (tx_frame != null) tx_queue.push_front(tx_frame);
       tx_frame = null;
       state = ST_INTEGRATE;
@@ -438,7 +498,75 @@ package olive_sync_tb_can_pkg;
           || ((state == ST_INTEGRATE) && (recessive_run >= HARD_SYNC_RECESSIVE_BITS));
     endfunction
 
+    function bit in_frame_state();
+      return (state == ST_FRAME) || (state == ST_CRC_DELIM) || (state == ST_ACK_SLOT)
+          || (state == ST_ACK_DELIM) || (state == ST_EOF);
+    endfunction
+
+    function void open_episode();
+      if (episode_open) return;
+      episode_open = 1'b1;
+      episode_start.push_back(in_frame_state() ? sof_time : $realtime);
+    endfunction
+
+    function void close_episode();
+      if (!episode_open) return;
+      episode_open = 1'b0;
+      episode_end.push_back($realtime);
+    endfunction
+
+    // The frame this node was sending ends without completing: a comment in the frames file
+    function void note_terminated(input string why);
+      if ((log != null) && (tx_frame != null)) begin
+        log.add_note($sformatf(
+                     "error-terminated frame %s sender=%s sof_ns=%0d (%s)",
+                     tx_frame.to_string(),
+                     name,
+                     longint'(sof_time),
+                     why
+                     ), sof_time);
+      end
+    endfunction
+
+    // Requests one flag; it replaces the bit after the chosen sample of the chosen state
+    function void request_flag(input link_state_e where, input int bit_index, input bit overload);
+      request_armed = 1'b1;
+      request_state = where;
+      request_bit = bit_index;
+      request_overload = overload;
+    endfunction
+
+    function void raise_requested_flag();
+      string kind;
+      kind = request_overload ? "overload flag" : "error flag";
+      request_armed = 1'b0;
+      if (request_overload) overload_flags_raised++;
+      else error_flags_raised++;
+      flag_raised_time.push_back($realtime);
+      open_episode();
+      note_terminated($sformatf("%s raised by %s", kind, name));
+      if ((log != null) && (tx_frame == null)) begin
+        log.add_note($sformatf(
+                     "%s raised by %s after %0d bits of %s at %0d ns",
+                     kind,
+                     name,
+                     bits_in_state,
+                     state.name(),
+                     longint'($realtime)
+                     ), $realtime);
+      end
+      if (tx_frame != null) tx_queue.push_front(tx_frame);
+      tx_frame = null;
+      state = ST_ERROR_FLAG;
+      state_bits = 0;
+      bits_in_state = 0;
+    endfunction
+
     function void signal_error(input string what);
+      error_log.push_back(what);
+      error_log_time.push_back($realtime);
+      open_episode();
+      note_terminated(what);
       error_count++;
       last_error = what;
       if (report_errors) begin
@@ -561,6 +689,8 @@ package olive_sync_tb_can_pkg;
     function void on_sample(input bit rx);
       bit sent_bit;
       bit drove;
+      link_state_e state_before;
+      state_before = state;
       sent_bit = next_bit;
       drove = next_enable;
       bits_sampled++;
@@ -632,6 +762,7 @@ package olive_sync_tb_can_pkg;
         end
         ST_ERROR_DELIM_WAIT: begin
           if (rx == REC) begin
+            flag_lengths.push_back(ERROR_FLAG_BITS + state_bits);
             state = ST_ERROR_DELIM;
             state_bits = 1;
           end else begin
@@ -649,11 +780,17 @@ package olive_sync_tb_can_pkg;
             if (state_bits == ERROR_DELIM_BITS) begin
               state = ST_INTERMISSION;
               state_bits = 0;
+              close_episode();
             end
           end
         end
         default:  ;
       endcase
+      if (state == state_before) bits_in_state++;
+      else bits_in_state = 0;
+      if (request_armed && (state == request_state) && (bits_in_state == request_bit)) begin
+        raise_requested_flag();
+      end
       plan_next();
     endfunction
   endclass

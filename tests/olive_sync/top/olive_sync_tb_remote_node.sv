@@ -73,6 +73,15 @@ module olive_sync_tb_remote_node
     reset_request = 1'b1;
   endtask
 
+  // Error and overload traffic: an active error flag (overload = 0) or an overload flag replaces
+  // the bit after sample bit_index of state where. In ST_FRAME the samples count the stuffed bits
+  // after SOF; in ST_EOF the EOF bits, the ACK delimiter counting 0; in ST_INTERMISSION the
+  // intermission bits, the last EOF or delimiter bit counting 0. Other nodes answer with their
+  // own flags, which superpose; every flag is followed by an 8-bit delimiter.
+  task automatic request_flag(input link_state_e where, input int bit_index, input bit overload);
+    engine.request_flag(where, bit_index, overload);
+  endtask
+
   function automatic int bit_quanta();
     return SYNC_SEG_TQ + prop_seg + phase_seg1 + lengthen_tq + phase_seg2 - shorten_tq;
   endfunction

@@ -1,0 +1,9 @@
+# SJW-limited resyncs at +1 % and -1 % remote bit rate with a long remote own loop
+tests/olive_sync/top/olive_sync_tb_can_pkg.sv
+-f rtl/olive_sync/olive_sync.f
+tests/olive_sync/common/olive_sync_tb_spi_master.sv
+tests/olive_sync/top/olive_sync_tb_transceiver.sv
+tests/olive_sync/top/olive_sync_tb_bus.sv
+tests/olive_sync/top/olive_sync_tb_remote_node.sv
+tests/olive_sync/top/olive_sync_tb_bitstream.sv
+# sigrok
