@@ -1,6 +1,7 @@
 // Target test: no sampling error on frames from a remote node whose bit rate is off by +1 % and
 // by -1 %. The remote sends worst-case stuffing patterns and random frames, the bit-stream model
-// in front of olive_sync receives and acknowledges them, and sends a few frames back.
+// in front of olive_sync receives and acknowledges them, and sends a few frames back. Both offsets
+// run again with triple sampling written over SPI and committed, with the same target.
 `timescale 1ns / 1ps
 module tb_top_rate_offset;
   import olive_sync_pkg::*;
@@ -38,6 +39,9 @@ module tb_top_rate_offset;
   localparam int SHARE_MIN = 1;
   localparam int SHARE_MAX = 3;
   localparam int REG16_BYTES = 2;
+  // Runs without and then with triple sampling
+  localparam int SAM_STATES = 2;
+  localparam int SAM_CONFIG_WAIT_BITS = 14;
 
   logic clk;
   logic rst_n;
@@ -61,6 +65,7 @@ module tb_top_rate_offset;
   logic bus_idle;
   logic hs_enabled;
   logic irq;
+  logic [1:0] mode;
 
   // Bus side
   logic remote_txd;
@@ -89,7 +94,8 @@ module tb_top_rate_offset;
       .o_resync      (resync),
       .o_bus_idle    (bus_idle),
       .o_hs_enabled  (hs_enabled),
-      .o_irq         (irq)
+      .o_irq         (irq),
+      .o_mode        (mode)
   );
 
   olive_sync_tb_bitstream #(
@@ -287,6 +293,39 @@ module tb_top_rate_offset;
   endtask
 
   // SPI pins change on falling clock edges only, away from the sampling edge
+  task automatic read_reg8(input logic [ADDR_W-1:0] addr, output logic [7:0] value);
+    logic [63:0] data;
+    @(negedge clk);
+    u_spi.read_regs(addr, 1, data);
+    value = data[7:0];
+  endtask
+
+  // Writes SHADOW_SAM on the idle bus and checks that the commit made it active
+  task automatic set_sam(input logic [7:0] sam_value);
+    logic [7:0] value;
+    @(negedge clk);
+    u_spi.write_regs(ADDR_SHADOW_SAM, 1, {56'h0, sam_value});
+    wait_bits(SAM_CONFIG_WAIT_BITS);
+    read_reg8(ADDR_ACTIVE_SAM, value);
+    cases++;
+    if (value !== sam_value) begin
+      errors++;
+      $display("ERROR ACTIVE_SAM %02h, expected %02h", value, sam_value);
+    end
+    read_reg8(ADDR_STATUS2, value);
+    cases++;
+    if (value !== (sam_value << STATUS2_SAM)) begin
+      errors++;
+      $display("ERROR STATUS2 %02h, expected %02h", value, sam_value << STATUS2_SAM);
+    end
+  endtask
+
+  // Everything counted as a sampling error so far
+  function automatic int errors_so_far();
+    return errors + u_stream.errors + u_stream.engine.error_count + u_remote.engine.error_count
+        + (u_stream.bit_errors_seen - u_stream.bit_errors_ack);
+  endfunction
+
   task automatic read_reg16(input logic [ADDR_W-1:0] addr, output int value);
     logic [8*REG16_BYTES-1:0] data;
     @(negedge clk);
@@ -297,6 +336,16 @@ module tb_top_rate_offset;
   int remote_index;
   int dut_index;
   int limited_total;
+  // Figures of the runs without triple sampling
+  int off_frames;
+  int off_bits;
+  int off_phase_error_max;
+  int off_corrections;
+  int off_at_sjw;
+  int off_limited;
+  int off_errors;
+  int sam_errors;
+  int errors_after_runs;
 
   initial begin
     int  dut_share;
@@ -351,8 +400,23 @@ module tb_top_rate_offset;
     rst_n <= 1'b1;
     wait_bits(SETTLE_BITS);
 
-    for (int phase = 0; phase < PHASES; phase++) begin
+    for (int run = 0; run < SAM_STATES * PHASES; run++) begin
       can_frame frames[$];
+      int phase;
+      int sam;
+      phase = run % PHASES;
+      sam   = run / PHASES;
+      if (run == PHASES) begin
+        // Figures without triple sampling, as measured before it is switched on
+        off_frames = frames_checked;
+        off_bits = u_stream.engine.bits_sampled;
+        off_phase_error_max = phase_error_max_clocks;
+        off_corrections = corrections;
+        off_at_sjw = corrections_at_sjw;
+        off_limited = limited_total;
+        off_errors = errors_so_far();
+        phase_error_max_clocks = 0;
+      end
       u_remote.set_ppm(OFFSET_PPM[phase]);
       // Reset in operation: the DUT restarts between frames while the remote keeps running
       #(CLOCK_PERIOD_NS * $urandom_range(BIT_CLOCKS * 2, 1));
@@ -361,6 +425,8 @@ module tb_top_rate_offset;
       repeat (RESET_CLOCKS) @(posedge clk);
       rst_n <= 1'b1;
       wait_bits(SETTLE_BITS);
+      // Reset leaves triple sampling off; the runs that use it write it again
+      if (sam == 1) set_sam(8'h01);
       phase_error_phase_max_clocks = 0;
       corrections_before = corrections;
       measuring = 1'b1;
@@ -374,8 +440,8 @@ module tb_top_rate_offset;
       // Snapshot registers of the receive part; the own ACK echo is among the edges they count
       read_reg16(ADDR_PHASE_ERROR_MAX_LO, phase_error_reg);
       read_reg16(ADDR_RESYNC_LIMITED_COUNT_LO, limited_reg);
-      $write("PHASE offset_ppm=%0.0f frames=%0d resyncs=%0d ", OFFSET_PPM[phase], frames.size(),
-             corrections - corrections_before);
+      $write("PHASE sam=%0d offset_ppm=%0.0f frames=%0d resyncs=%0d ", sam, OFFSET_PPM[phase],
+             frames.size(), corrections - corrections_before);
       $write("max_phase_error=%0d clocks (%0.0f ns) ", phase_error_phase_max_clocks,
              phase_error_phase_max_clocks * CLOCK_PERIOD_NS);
       $display("PHASE_ERROR_MAX=%0d clocks RESYNC_LIMITED_COUNT=%0d", phase_error_reg, limited_reg);
@@ -397,7 +463,9 @@ module tb_top_rate_offset;
 
     bits_checked = u_stream.engine.bits_sampled;
     cases += bits_checked + u_stream.checks + corrections + plain_bits;
+    sam_errors = errors_so_far() - off_errors;
     errors += u_stream.errors + u_stream.engine.error_count + u_remote.engine.error_count;
+    errors_after_runs = errors;
     if (u_stream.bit_errors_seen != u_stream.bit_errors_ack) begin
       errors++;
       $display("ERROR %0d bit errors outside the ACK slot of own frames",
@@ -412,14 +480,23 @@ module tb_top_rate_offset;
       errors++;
       $display("ERROR cannot write the frames file");
     end
+    // Errors of the checks after the runs belong to both figures
+    off_errors += errors - errors_after_runs;
+    sam_errors += errors - errors_after_runs;
     $write("FIGURE tb_top_rate_offset sampling_errors=%0d target=0 offsets=+10000,-10000 ppm ",
-           errors);
-    $write("frames=%0d bits=%0d max_phase_error=%0.0f ns (%0d clocks, from o_resync: ",
-           frames_checked, bits_checked, phase_error_max_clocks * CLOCK_PERIOD_NS,
-           phase_error_max_clocks);
-    $write("sample-point interval minus N) resyncs=%0d at_sjw=%0d ", corrections,
-           corrections_at_sjw);
-    $display("RESYNC_LIMITED_COUNT=%0d loop_delay=%0.0f ns", limited_total, loop_ns);
+           off_errors);
+    $write("frames=%0d bits=%0d max_phase_error=%0.0f ns (%0d clocks, from o_resync: ", off_frames,
+           off_bits, off_phase_error_max * CLOCK_PERIOD_NS, off_phase_error_max);
+    $write("sample-point interval minus N) resyncs=%0d at_sjw=%0d ", off_corrections, off_at_sjw);
+    $display("RESYNC_LIMITED_COUNT=%0d loop_delay=%0.0f ns", off_limited, loop_ns);
+    $write("FIGURE tb_top_rate_offset_sam sampling_errors=%0d target=0 offsets=+10000,-10000 ppm ",
+           sam_errors);
+    $write("triple sampling on: frames=%0d bits=%0d max_phase_error=%0.0f ns (%0d clocks) ",
+           frames_checked - off_frames, bits_checked - off_bits,
+           phase_error_max_clocks * CLOCK_PERIOD_NS, phase_error_max_clocks);
+    $write("resyncs=%0d at_sjw=%0d ", corrections - off_corrections,
+           corrections_at_sjw - off_at_sjw);
+    $display("RESYNC_LIMITED_COUNT=%0d loop_delay=%0.0f ns", limited_total - off_limited, loop_ns);
     $display("RESULT tb_top_rate_offset cases=%0d errors=%0d", cases, errors);
     if (errors == 0) $finish;
     else $fatal(1, "tb_top_rate_offset failed");

@@ -1,0 +1,10 @@
+# Triple sampling: noise on each of the three samples, with SAM on and off
+tests/olive_sync/top/olive_sync_tb_can_pkg.sv
+-f rtl/olive_sync/olive_sync.f
+tests/olive_sync/common/olive_sync_tb_spi_master.sv
+tests/olive_sync/top/olive_sync_tb_transceiver.sv
+tests/olive_sync/top/olive_sync_tb_bus.sv
+tests/olive_sync/top/olive_sync_tb_remote_node.sv
+tests/olive_sync/top/olive_sync_tb_bitstream.sv
+tests/olive_sync/top/olive_sync_tb_noise.sv
+# sigrok
