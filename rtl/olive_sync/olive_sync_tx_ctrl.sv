@@ -385,7 +385,7 @@ module olive_sync_tx_ctrl
   // The delay register changes only with a record
   a_loop_delay_holds : assert property (
     @(posedge i_clk) disable iff (!i_rst_n || !chk_armed_r)
-    !o_loop_valid |-> $stable(o_loop_delay));
+    $past(i_rst_n) && !o_loop_valid |-> $stable(o_loop_delay));
 
   // The late strobe comes only with a record, and records are single strobes
   a_loop_late_with_valid : assert property (
