@@ -1,6 +1,6 @@
 // Reference model of the olive_sync bit-timing core (seg_fsm with resync), written from the
-// specification's bit timing, action table and bit interface. Same inputs as the two units
-// together; predicts every output of both, clock by clock, in plain integer arithmetic.
+// specification's bit timing, action table, triple sampling and bit interface. Same inputs as
+// the two units together; predicts every output of both, clock by clock, in integer arithmetic.
 module olive_sync_timing_model
   import olive_sync_pkg::*;
 (
@@ -11,10 +11,12 @@ module olive_sync_timing_model
     input  logic                          i_rx_fall,
     input  logic                          i_hs_enable,
     input  logic                          i_tx_dominant,
+    input  logic                          i_sam,
     output sync_action_e                  o_action,
     output logic            [  POS_W-1:0] o_position,
     output segment_e                      o_segment,
     output logic                          o_sample_now,
+    output logic                          o_sample_value,
     output logic                          o_bit_end,
     output logic                          o_tx_point,
     output logic                          o_sample_point,
@@ -29,7 +31,13 @@ module olive_sync_timing_model
     output logic            [  POS_W-1:0] o_position_nxt,
     output logic                          o_eligible,
     output logic            [PHASE_W-1:0] o_edge_error,
-    output logic                          o_synced
+    output logic                          o_synced,
+    // Bench visibility of triple sampling: the marks, and in the sample clock whether the
+    // majority was taken over three samples and whether it differs from the level alone
+    output logic                          o_first_taken,
+    output logic                          o_second_taken,
+    output logic                          o_majority_used,
+    output logic                          o_majority_differs
 );
 
   // Segment that a position belongs to in the forward run of a bit. The sample clock itself is
@@ -54,6 +62,11 @@ module olive_sync_timing_model
   logic phase_valid_r;
   logic [PHASE_W-1:0] phase_error_r;
   logic synced_r;
+  // Triple sampling: the first and second samples and their marks
+  logic first_taken_r;
+  logic first_value_r;
+  logic second_taken_r;
+  logic second_value_r;
 
   // Timing of the active set, in clocks
   int quantum_clks;
@@ -62,6 +75,8 @@ module olive_sync_timing_model
   int bit_last;
   int bit_len;
   int sjw_limit;
+  int first_pos;
+  int second_pos;
 
   // Decision of this clock
   int position_now;
@@ -71,6 +86,9 @@ module olive_sync_timing_model
   logic edge_eligible;
   sync_action_e action_now;
   logic sample_now;
+  logic sample_value;
+  logic majority_used;
+  logic majority_value;
   logic bit_end;
   logic bit_start;
   logic restarts_bit;
@@ -84,6 +102,8 @@ module olive_sync_timing_model
     bit_last = int'(i_derived.bit_last);
     bit_len = bit_last + 1;
     sjw_limit = int'(i_derived.sjw_clks);
+    first_pos = int'(i_derived.sam_first_pos);
+    second_pos = int'(i_derived.sam_second_pos);
 
     position_now = int'(position_r);
     before_sample_point = (segment_r != SEG_PHASE2);
@@ -107,6 +127,11 @@ module olive_sync_timing_model
 
     // A synchronization in the sample clock postpones the sample to the corrected position
     sample_now = (position_now == sample_pos) && (action_now == ACT_NONE);
+    // Majority of three when both earlier samples are marked; a missing one leaves the level
+    majority_used = i_sam && first_taken_r && second_taken_r;
+    majority_value = (first_value_r & second_value_r) | (first_value_r & i_rx_level)
+        | (second_value_r & i_rx_level);
+    sample_value = majority_used ? majority_value : i_rx_level;
     bit_end = (position_now == bit_last) && (action_now == ACT_NONE);
     // The transmit point is the first clock of each bit, or the edge clock of a new bit
     bit_start = (position_now == 0) || (action_now == ACT_NEW_BIT);
@@ -142,12 +167,16 @@ module olive_sync_timing_model
       phase_valid_r <= 1'b0;
       phase_error_r <= '0;
       synced_r <= 1'b0;
+      first_taken_r <= 1'b0;
+      first_value_r <= RECESSIVE;
+      second_taken_r <= 1'b0;
+      second_value_r <= RECESSIVE;
     end else begin
       position_r <= POS_W'(position_nxt);
       segment_r <= segment_nxt;
       tx_point_r <= bit_start;
       sample_point_r <= sample_now;
-      if (sample_now) sampled_bit_r <= i_rx_level;
+      if (sample_now) sampled_bit_r <= sample_value;
       hard_sync_r <= edge_eligible && i_hs_enable;
       resync_r <= !i_hs_enable && (action_now != ACT_NONE);
       limited_r <= (action_now == ACT_LENGTHEN) || (action_now == ACT_SHORTEN);
@@ -155,6 +184,20 @@ module olive_sync_timing_model
       if (edge_eligible && !i_hs_enable) phase_error_r <= PHASE_W'(phase_error_now);
       if (action_now != ACT_NONE) synced_r <= 1'b1;
       else if (sample_now) synced_r <= 1'b0;
+      // A synchronization discards the samples taken so far; the sample clock uses them up
+      if ((action_now != ACT_NONE) || sample_now) begin
+        first_taken_r  <= 1'b0;
+        second_taken_r <= 1'b0;
+      end else begin
+        if (position_now == first_pos) begin
+          first_taken_r <= 1'b1;
+          first_value_r <= i_rx_level;
+        end
+        if (position_now == second_pos) begin
+          second_taken_r <= 1'b1;
+          second_value_r <= i_rx_level;
+        end
+      end
     end
   end
 
@@ -162,6 +205,11 @@ module olive_sync_timing_model
   assign o_position = position_r;
   assign o_segment = segment_r;
   assign o_sample_now = sample_now;
+  assign o_sample_value = sample_value;
+  assign o_first_taken = first_taken_r;
+  assign o_second_taken = second_taken_r;
+  assign o_majority_used = sample_now && majority_used;
+  assign o_majority_differs = sample_now && majority_used && (majority_value != i_rx_level);
   assign o_bit_end = bit_end;
   assign o_tx_point = tx_point_r;
   assign o_sample_point = sample_point_r;
@@ -183,6 +231,10 @@ module olive_sync_timing_model
   a_strobes_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(tx_point_r && sample_point_r))
   else $error("ERROR model transmit and sample point in the same clock");
+  a_marks_before_sample :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (first_taken_r || second_taken_r) |-> (segment_r != SEG_PHASE2))
+  else $error("ERROR model a triple-sampling mark set after the sample point");
   a_restart_position_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ((action_now == ACT_RESTART) || (action_now == ACT_NEW_BIT)) |=> (position_r == POS_W'(1)))

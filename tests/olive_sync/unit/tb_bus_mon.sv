@@ -1,5 +1,6 @@
 // Unit test of olive_sync_bus_mon: run of recessive sample values (hard sync enabled, bus idle)
-// and the bus dominant timeout, against a reference model, for two small timeouts.
+// and the bus dominant timeout, against a reference model, for two small timeouts. The count
+// takes the sample value and the timeout the filtered level; both are also driven apart.
 module tb_bus_mon;
   import olive_sync_pkg::*;
 
@@ -22,10 +23,13 @@ module tb_bus_mon;
   localparam int MAX_RESET_CLOCKS = 3;
   localparam int MAX_SHORT_RUN = 6;
   localparam int IDLE_RUN_BITS = 14;
+  localparam int SPLIT_RUNS = 12000;
+  localparam int SPLIT_FLIP_PER_MILLE = 300;
 
   // Reference model: recessive sample values counted in sample clocks, saturating at the idle
-  // threshold; dominant clocks counted in every clock, saturating at D + 1; the timeout level
-  // follows the (D + 1)-th consecutive dominant clock and ends after a recessive clock.
+  // threshold; dominant clocks of the filtered level counted in every clock, saturating at
+  // D + 1; the timeout level follows the (D + 1)-th consecutive dominant clock and ends after a
+  // recessive clock.
   class bus_mon_model;
     int unsigned timeout_clocks;
     int unsigned recessive_count;
@@ -43,7 +47,7 @@ module tb_bus_mon;
       known = 1'b0;
     endfunction
 
-    function void step(logic rst_n, logic sample_now, logic rx_level);
+    function void step(logic rst_n, logic sample_now, logic sample_value, logic rx_level);
       logic timeout_nxt;
       if (!rst_n) begin
         recessive_count = 0;
@@ -54,7 +58,7 @@ module tb_bus_mon;
         return;
       end
       if (sample_now) begin
-        if (rx_level == DOMINANT) recessive_count = 0;
+        if (sample_value == DOMINANT) recessive_count = 0;
         else if (recessive_count < BUS_IDLE_BITS) recessive_count++;
       end
       if (rx_level == DOMINANT) begin
@@ -80,6 +84,11 @@ module tb_bus_mon;
   logic rst_n;
   logic sample_now;
   logic rx_level;
+  // The sample value equals the filtered level unless a case drives it apart, as triple
+  // sampling can make it differ from the level in the sample clock
+  logic sample_value;
+  logic split_value;
+  logic sample_value_drive;
   logic [NUM_DUTS-1:0] hs_enable;
   logic [NUM_DUTS-1:0] bus_idle;
   logic [NUM_DUTS-1:0] dom_timeout;
@@ -105,6 +114,7 @@ module tb_bus_mon;
       .i_clk            (clk),
       .i_rst_n          (rst_n),
       .i_sample_now     (sample_now),
+      .i_sample_value   (sample_value),
       .i_rx_level       (rx_level),
       .o_hs_enable      (hs_enable[0]),
       .o_bus_idle       (bus_idle[0]),
@@ -118,12 +128,15 @@ module tb_bus_mon;
       .i_clk            (clk),
       .i_rst_n          (rst_n),
       .i_sample_now     (sample_now),
+      .i_sample_value   (sample_value),
       .i_rx_level       (rx_level),
       .o_hs_enable      (hs_enable[1]),
       .o_bus_idle       (bus_idle[1]),
       .o_dom_timeout    (dom_timeout[1]),
       .o_dom_timeout_set(dom_timeout_set[1])
   );
+
+  assign sample_value = split_value ? sample_value_drive : rx_level;
 
   initial begin
     clk = 1'b0;
@@ -151,15 +164,18 @@ module tb_bus_mon;
     logic rst_n_now;
     logic sample_now_now;
     logic rx_level_now;
+    logic sample_value_now;
     rst_n_now = rst_n;
     sample_now_now = sample_now;
     rx_level_now = rx_level;
+    // From the drive itself: the continuous assignment settles only after this statement
+    sample_value_now = split_value ? sample_value_drive : rx_level;
     @(negedge clk);
     tick_count++;
     for (int dut = 0; dut < NUM_DUTS; dut++) begin
       logic expected_hs;
       logic expected_idle;
-      models[dut].step(rst_n_now, sample_now_now, rx_level_now);
+      models[dut].step(rst_n_now, sample_now_now, sample_value_now, rx_level_now);
       if (!models[dut].known) continue;
       checks++;
       expected_hs   = models[dut].hs_enable();
@@ -439,8 +455,125 @@ module tb_bus_mon;
     rx_level   = RECESSIVE;
   endtask
 
+  // Recessive sample values while the filtered level is dominant: the count rises and the
+  // levels reach both thresholds while the dominant timeout runs on the level; then a dominant
+  // sample value with the level recessive clears the count and ends nothing else.
+  task automatic case_split_count(int samples, int spacing);
+    string name;
+    int done;
+    int dominant_clocks;
+    int rises[NUM_DUTS];
+    name =
+        $sformatf("%0d recessive sample values on a dominant level, every %0d", samples, spacing);
+    foreach (rises[dut]) rises[dut] = 0;
+    split_value = 1'b1;
+    sample_value_drive = DOMINANT;
+    sample_now = 1'b1;
+    tick();
+    sample_now = 1'b0;
+    expect_count(name, 0);
+    rx_level = DOMINANT;
+    done = 0;
+    dominant_clocks = 0;
+    for (int bit_index = 0; bit_index < samples; bit_index++) begin
+      for (int clock = 0; clock < spacing; clock++) begin
+        sample_now = (clock == spacing - 1);
+        // Off the sample clock the value is meaningless: drive the opposite level
+        sample_value_drive = sample_now ? RECESSIVE : DOMINANT;
+        tick();
+        dominant_clocks++;
+        for (int dut = 0; dut < NUM_DUTS; dut++) if (dom_timeout_set[dut]) rises[dut]++;
+        if (clock < spacing - 1) expect_count(name, done);
+      end
+      done++;
+      expect_count(name, done);
+    end
+    for (int dut = 0; dut < NUM_DUTS; dut++) begin
+      if ((dominant_clocks > int'(timeouts[dut])) != (rises[dut] == 1) || (rises[dut] > 1)) begin
+        report_error($sformatf(
+                     "%s, D %0d: %0d timeout strobes in %0d dominant clocks",
+                     name,
+                     timeouts[dut],
+                     rises[dut],
+                     dominant_clocks
+                     ));
+      end
+      if ((dominant_clocks > int'(timeouts[dut])) && (dom_timeout[dut] !== 1'b1)) begin
+        report_error($sformatf(
+                     "%s, D %0d: timeout level low on a dominant level", name, timeouts[dut]));
+      end
+    end
+    // A dominant sample value on a recessive level clears the count
+    rx_level = RECESSIVE;
+    sample_now = 1'b1;
+    sample_value_drive = DOMINANT;
+    tick();
+    sample_now = 1'b0;
+    expect_count(name, 0);
+    if (dom_timeout !== '0) begin
+      report_error($sformatf("%s: timeout level %b after a recessive level", name, dom_timeout));
+    end
+    ticks(GAP_CLOCKS);
+    split_value = 1'b0;
+    cases++;
+  endtask
+
+  // A dominant sample value in the middle of a recessive level (an idle bus with two
+  // disturbed samples of three): the count restarts, the timeout stays low
+  task automatic case_split_dominant_sample();
+    string name;
+    name = "dominant sample value on a recessive level";
+    split_value = 1'b1;
+    rx_level = RECESSIVE;
+    for (int bit_index = 0; bit_index < IDLE_RUN_BITS; bit_index++) begin
+      for (int clock = 0; clock < BIT_CLOCKS; clock++) begin
+        sample_now = (clock == BIT_CLOCKS - 1);
+        sample_value_drive = RECESSIVE;
+        if (sample_now && (bit_index == HS_ENABLE_BITS + 1)) sample_value_drive = DOMINANT;
+        tick();
+      end
+    end
+    sample_now = 1'b0;
+    expect_count(name, IDLE_RUN_BITS - HS_ENABLE_BITS - 2);
+    if (dom_timeout !== '0) report_error($sformatf("%s: timeout level %b", name, dom_timeout));
+    split_value = 1'b0;
+    cases++;
+  endtask
+
+  // Random level runs as in random_stream, with the sample value drawn apart from the level
+  task automatic split_stream(int runs);
+    int bit_left;
+    split_value = 1'b1;
+    bit_left = BIT_CLOCKS;
+    for (int run = 0; run < runs; run++) begin
+      int length;
+      if ($urandom_range(1) == 0) length = $urandom_range(MAX_SHORT_RUN, 1);
+      else length = $urandom_range(LONG_RUN_FACTOR * TIMEOUT_SMALL, 1);
+      for (int clock = 0; clock < length; clock++) begin
+        if ($urandom_range(PER_MILLE - 1) < RESET_PER_MILLE) begin
+          apply_reset($urandom_range(MAX_RESET_CLOCKS, 1));
+          cases++;
+        end
+        bit_left--;
+        sample_now = (bit_left == 0);
+        if (bit_left == 0) bit_left = $urandom_range(MAX_BIT_CLOCKS, 1);
+        // Mostly recessive sample values so that the thresholds are reached
+        sample_value_drive = ($urandom_range(PER_MILLE - 1) < SPLIT_FLIP_PER_MILLE) ? DOMINANT :
+            RECESSIVE;
+        tick();
+      end
+      rx_level = ~rx_level;
+      cases++;
+    end
+    sample_now = 1'b0;
+    rx_level = RECESSIVE;
+    split_value = 1'b0;
+  endtask
+
   initial begin
     rst_n = 1'b1;
+    split_value = 1'b0;
+    sample_value_drive = RECESSIVE;
     sample_now = 1'b0;
     rx_level = RECESSIVE;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -454,9 +587,12 @@ module tb_bus_mon;
     // Random initial state: random inputs, then the reset values
     for (int clock = 0; clock < START_CLOCKS; clock++) begin
       sample_now = 1'($urandom_range(1));
-      rx_level   = 1'($urandom_range(1));
+      rx_level = 1'($urandom_range(1));
+      split_value = 1'($urandom_range(1));
+      sample_value_drive = 1'($urandom_range(1));
       tick();
     end
+    split_value = 1'b0;
     apply_reset(RESET_CLOCKS);
     rx_level = RECESSIVE;
     if ((hs_enable !== '0) || (bus_idle !== '0) || (dom_timeout !== '0) ||
@@ -501,6 +637,14 @@ module tb_bus_mon;
     random_stream(RANDOM_RUNS);
     ticks(GAP_CLOCKS);
 
+    // Sample value and filtered level driven apart
+    case_split_count(BUS_IDLE_BITS + 2, BIT_CLOCKS);
+    case_split_count(HS_ENABLE_BITS, 1);
+    case_split_count(BUS_IDLE_BITS, 3);
+    case_split_dominant_sample();
+    split_stream(SPLIT_RUNS);
+    ticks(GAP_CLOCKS);
+
     $display("tb_bus_mon: %0d clock compares", checks);
     $display("RESULT tb_bus_mon cases=%0d errors=%0d", cases, errors);
     if (errors == 0) $finish;
@@ -535,7 +679,7 @@ module tb_bus_mon;
 
     a_dominant_sample_clears :
     assert property (@(posedge clk) disable iff (!assertions_on)
-                     sample_now && (rx_level == DOMINANT) |=> !hs_enable[dut] && !bus_idle[dut])
+                     sample_now && (sample_value == DOMINANT) |=> !hs_enable[dut] && !bus_idle[dut])
     else report_error("assertion: a dominant sample did not clear the recessive count");
 
     a_reset_values :

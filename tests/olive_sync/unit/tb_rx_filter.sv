@@ -1,5 +1,6 @@
 // Unit test of olive_sync_rx_filter: glitch removal, fixed delay, fall strobe and pending flag
-// against a reference model of the glitch rule, for prescalers 1, 2, 5 and 255.
+// against a reference model of the glitch rule, for prescalers 1, 2, 5 and 255, filtering the
+// synchronized pin and, in internal loopback, the transmit level while the pin is ignored.
 module tb_rx_filter;
   import olive_sync_pkg::*;
 
@@ -23,6 +24,8 @@ module tb_rx_filter;
   localparam int MAX_RESET_CLOCKS = 3;
   localparam int LONG_RUN_FACTOR = 4;
   localparam int FAR_SEPARATION = 3;
+  localparam int LOOPBACK_CHANGE_PER_MILLE = 20;
+  localparam int NOISE_PER_MILLE = 500;
 
   // Reference model of the glitch rule: the count holds the consecutive samples that differ from
   // the level; the level takes the sample in the clock where it has been seen P + 1 times in a
@@ -40,7 +43,7 @@ module tb_rx_filter;
       known   = 1'b0;
     endfunction
 
-    function void step(logic rst_n, logic rx_sync, int unsigned prescaler);
+    function void step(logic rst_n, logic filter_input, int unsigned prescaler);
       logic level_nxt;
       int unsigned count_nxt;
       if (!rst_n) begin
@@ -51,10 +54,10 @@ module tb_rx_filter;
         return;
       end
       level_nxt = level_r;
-      if (rx_sync == level_r) begin
+      if (filter_input == level_r) begin
         count_nxt = 0;
       end else if (count_r >= prescaler) begin
-        level_nxt = rx_sync;
+        level_nxt = filter_input;
         count_nxt = 0;
       end else begin
         count_nxt = count_r + 1;
@@ -71,7 +74,16 @@ module tb_rx_filter;
 
   logic clk;
   logic rst_n;
+  // The stimulus drives the selected source; the other one carries noise that must be ignored
+  logic filter_input;
+  logic loopback;
+  logic noise;
   logic rx_sync;
+  logic tx_level;
+  // Both sources driven apart, with the selection switching, for the mixed stream
+  logic sources_apart;
+  logic pin_drive;
+  logic tx_drive;
   logic [FIELD_W-1:0] prescaler;
   logic rx_level;
   logic rx_fall;
@@ -95,11 +107,16 @@ module tb_rx_filter;
       .i_clk      (clk),
       .i_rst_n    (rst_n),
       .i_rx_sync  (rx_sync),
+      .i_tx_level (tx_level),
+      .i_loopback (loopback),
       .i_prescaler(prescaler),
       .o_rx_level (rx_level),
       .o_rx_fall  (rx_fall),
       .o_pending  (pending)
   );
+
+  assign rx_sync  = sources_apart ? pin_drive : (loopback ? noise : filter_input);
+  assign tx_level = sources_apart ? tx_drive : (loopback ? filter_input : noise);
 
   initial begin
     clk = 1'b0;
@@ -125,41 +142,50 @@ module tb_rx_filter;
   // previous falling edge; the model steps on the same inputs and every output is compared.
   task automatic tick();
     logic rst_n_now;
+    logic filter_input_now;
     logic rx_sync_now;
+    logic tx_level_now;
+    logic loopback_now;
     int unsigned prescaler_now;
     rst_n_now = rst_n;
-    rx_sync_now = rx_sync;
+    // From the drive itself: the continuous assignments settle only after this statement
+    rx_sync_now = sources_apart ? pin_drive : (loopback ? noise : filter_input);
+    tx_level_now = sources_apart ? tx_drive : (loopback ? filter_input : noise);
+    loopback_now = loopback;
+    // Internal loopback filters the transmit level, otherwise the synchronized pin
+    filter_input_now = loopback_now ? tx_level_now : rx_sync_now;
     prescaler_now = int'(prescaler);
     @(negedge clk);
     tick_count++;
-    model.step(rst_n_now, rx_sync_now, prescaler_now);
+    if ($urandom_range(PER_MILLE - 1) < NOISE_PER_MILLE) noise = ~noise;
+    model.step(rst_n_now, filter_input_now, prescaler_now);
     if (model.known) begin
       checks++;
       if (rx_level !== model.level_r) begin
         report_error($sformatf(
-                     "o_rx_level expected %b got %b (i_rx_sync %b, rst_n %b)",
+                     "o_rx_level expected %b got %b (filter input %b, rst_n %b)",
                      model.level_r,
                      rx_level,
-                     rx_sync_now,
+                     filter_input_now,
                      rst_n_now
                      ));
       end
       if (rx_fall !== model.fall_r) begin
         report_error($sformatf(
-                     "o_rx_fall expected %b got %b (i_rx_sync %b, rst_n %b)",
+                     "o_rx_fall expected %b got %b (filter input %b, rst_n %b)",
                      model.fall_r,
                      rx_fall,
-                     rx_sync_now,
+                     filter_input_now,
                      rst_n_now
                      ));
       end
       if (pending !== model.pending()) begin
         report_error($sformatf(
-                     "o_pending expected %b got %b (model count %0d, i_rx_sync %b)",
+                     "o_pending expected %b got %b (model count %0d, filter input %b)",
                      model.pending(),
                      pending,
                      model.count_r,
-                     rx_sync_now
+                     filter_input_now
                      ));
       end
     end
@@ -184,7 +210,7 @@ module tb_rx_filter;
     fall_trace.delete();
     pending_trace.delete();
     foreach (lengths[i]) begin
-      rx_sync = value;
+      filter_input = value;
       if (i == 0) record();
       for (int clock = 0; clock < lengths[i]; clock++) begin
         tick();
@@ -192,7 +218,7 @@ module tb_rx_filter;
       end
       value = ~value;
     end
-    rx_sync = value;
+    filter_input = value;
     for (int clock = 0; clock < tail; clock++) begin
       tick();
       record();
@@ -201,7 +227,7 @@ module tb_rx_filter;
 
   // Holds the input at the filtered level until no transition is being qualified
   task automatic settle();
-    rx_sync = model.level_r;
+    filter_input = model.level_r;
     ticks(int'(prescaler) + RESET_CLOCKS);
   endtask
 
@@ -414,8 +440,8 @@ module tb_rx_filter;
         if ($urandom_range(3) == 0) prescaler = FIELD_W'($urandom_range(PRESCALER_MAX, 1));
         cases++;
       end
-      length  = random_length(int'(prescaler));
-      rx_sync = ~rx_sync;
+      length = random_length(int'(prescaler));
+      filter_input = ~filter_input;
       ticks(length);
       cases++;
     end
@@ -429,10 +455,10 @@ module tb_rx_filter;
     settle();
     for (int segment = 0; segment < segments; segment++) begin
       int length;
-      length  = $urandom_range(LONG_RUN_FACTOR * p_value + 1, p_value + 1);
-      rx_sync = ~rx_sync;
+      length = $urandom_range(LONG_RUN_FACTOR * p_value + 1, p_value + 1);
+      filter_input = ~filter_input;
       for (int clock = 0; clock < length; clock++) begin
-        history.push_back(rx_sync);
+        history.push_back(filter_input);
         tick();
         if (history.size() > p_value) begin
           logic delayed;
@@ -503,9 +529,44 @@ module tb_rx_filter;
     clean_stream(CLEAN_SEGMENTS);
   endtask
 
+  // Pin and transmit level as independent random runs, the selection switching at random
+  // clocks, resets in operation: the model filters whichever source is selected in each clock
+  task automatic switch_stream(int segments);
+    sources_apart = 1'b1;
+    pin_drive = filter_input;
+    tx_drive = filter_input;
+    for (int segment = 0; segment < segments; segment++) begin
+      int length;
+      if ($urandom_range(PER_MILLE - 1) < RESET_PER_MILLE) begin
+        rst_n = 1'b0;
+        ticks($urandom_range(MAX_RESET_CLOCKS, 1));
+        rst_n = 1'b1;
+        cases++;
+      end
+      length = random_length(int'(prescaler));
+      if ($urandom_range(1) == 0) pin_drive = ~pin_drive;
+      else tx_drive = ~tx_drive;
+      for (int clock = 0; clock < length; clock++) begin
+        if ($urandom_range(PER_MILLE - 1) < LOOPBACK_CHANGE_PER_MILLE) begin
+          loopback = ~loopback;
+          cases++;
+        end
+        tick();
+      end
+      cases++;
+    end
+    filter_input  = loopback ? tx_drive : pin_drive;
+    sources_apart = 1'b0;
+  endtask
+
   initial begin
     rst_n = 1'b1;
-    rx_sync = RECESSIVE;
+    loopback = 1'b0;
+    noise = RECESSIVE;
+    sources_apart = 1'b0;
+    pin_drive = RECESSIVE;
+    tx_drive = RECESSIVE;
+    filter_input = RECESSIVE;
     prescaler = FIELD_W'(DEFAULT_PRESCALER);
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -514,9 +575,11 @@ module tb_rx_filter;
 
     // Random initial state: run on a random stream, then check the reset values
     for (int clock = 0; clock < START_CLOCKS; clock++) begin
-      rx_sync = 1'($urandom_range(1));
+      filter_input = 1'($urandom_range(1));
+      loopback = 1'($urandom_range(1));
       tick();
     end
+    loopback = 1'b0;
     rst_n = 1'b0;
     tick();
     if ((rx_level !== RECESSIVE) || (rx_fall !== 1'b0) || (pending !== 1'b0)) begin
@@ -529,12 +592,17 @@ module tb_rx_filter;
     assertions_on = 1'b1;
 
     foreach (PRESCALER_LIST[i]) run_prescaler(PRESCALER_LIST[i]);
+    // Internal loopback: the same cases on the transmit level, the pin carrying noise
+    loopback = 1'b1;
+    $display("tb_rx_filter: internal loopback");
+    foreach (PRESCALER_LIST[i]) run_prescaler(PRESCALER_LIST[i]);
+    loopback  = 1'b0;
 
     // Reset in the middle of a qualified transition and of a dominant level
     prescaler = FIELD_W'(DEFAULT_PRESCALER);
     settle();
     force_level(RECESSIVE);
-    rx_sync = DOMINANT;
+    filter_input = DOMINANT;
     ticks(DEFAULT_PRESCALER - 1);
     apply_reset(1);
     ticks(2 * DEFAULT_PRESCALER + RESET_CLOCKS);
@@ -546,6 +614,15 @@ module tb_rx_filter;
     // Prescaler changes between transitions, and mixed random streams
     random_stream(MIXED_SEGMENTS, 1'b1);
     settle();
+    loopback = 1'b1;
+    random_stream(MIXED_SEGMENTS, 1'b1);
+    settle();
+    for (int i = 0; i < 2; i++) begin
+      prescaler = FIELD_W'((i == 0) ? 1 : DEFAULT_PRESCALER);
+      switch_stream(MIXED_SEGMENTS);
+      loopback = 1'b0;
+      settle();
+    end
 
     $display("tb_rx_filter: %0d clock compares", checks);
     $display("RESULT tb_rx_filter cases=%0d errors=%0d", cases, errors);
@@ -555,12 +632,15 @@ module tb_rx_filter;
 
   // Values of the previous clock, for the assertions
   logic rst_n_before;
-  logic rx_sync_before;
+  logic filter_input_before;
   logic rx_level_before;
+  logic selected_input;
+
+  assign selected_input = loopback ? tx_level : rx_sync;
 
   always @(posedge clk) begin
     rst_n_before <= rst_n;
-    rx_sync_before <= rx_sync;
+    filter_input_before <= selected_input;
     rx_level_before <= rx_level;
   end
 
@@ -582,7 +662,8 @@ module tb_rx_filter;
 
   a_change_to_sample :
   assert property (@(posedge clk) disable iff (!assertions_on)
-                   (rx_level != rx_level_before) && rst_n_before |-> rx_sync_before == rx_level)
+                   (rx_level != rx_level_before) && rst_n_before
+                   |-> filter_input_before == rx_level)
   else report_error("assertion: o_rx_level changed to a value the latest sample does not show");
 
   a_reset_values :

@@ -1,6 +1,7 @@
 // Unit test of the olive_sync bit-timing core: seg_fsm and resync wired as in the top level,
 // driven as the filter, bus monitor, transmitter and cfg would drive them, and compared every
 // clock with a reference model; also checks the relative timing rules and strobe alternation.
+// The directed groups run with triple sampling off and on, the random runs with either.
 module tb_timing;
   import olive_sync_pkg::*;
 
@@ -79,6 +80,20 @@ module tb_timing;
   } class_e;
   localparam int CLASS_COUNT = 17;
 
+  // Sample clocks with triple sampling on, by what the sample value was made of
+  typedef enum int {
+    SAM_MAJORITY,
+    SAM_MAJORITY_DIFFERS,
+    SAM_FIRST_MISSING,
+    SAM_BOTH_MISSING
+  } sam_class_e;
+  localparam int SAM_CLASS_COUNT = 4;
+
+  // Triple-sampling setting of the timing sets requested: off, on, or drawn per set
+  localparam int SAM_SET_OFF = 0;
+  localparam int SAM_SET_ON = 1;
+  localparam int SAM_SET_RANDOM = 2;
+
   // Phase-error magnitudes around the SJW limit, per sign
   localparam int BOUNDARY_COUNT = 5;
   localparam int SIGN_LATE = 0;
@@ -95,6 +110,7 @@ module tb_timing;
   logic rx_fall = 1'b0;
   logic hs_enable = 1'b0;
   logic tx_dominant = 1'b0;
+  logic sam = 1'b0;
   timing_derived_t derived = timing_derive_const(
       DEFAULT_PRESCALER, DEFAULT_PROP_SEG, DEFAULT_PHASE_SEG1, DEFAULT_PHASE_SEG2, DEFAULT_SJW
   );
@@ -103,6 +119,7 @@ module tb_timing;
   logic [POS_W-1:0] position;
   segment_e segment;
   logic sample_now;
+  logic sample_value;
   logic bit_end;
   logic tx_point;
   logic sample_point;
@@ -118,6 +135,11 @@ module tb_timing;
   logic [POS_W-1:0] exp_position;
   segment_e exp_segment;
   logic exp_sample_now;
+  logic exp_sample_value;
+  logic exp_first_taken;
+  logic exp_second_taken;
+  logic exp_majority_used;
+  logic exp_majority_differs;
   logic exp_bit_end;
   logic exp_tx_point;
   logic exp_sample_point;
@@ -149,6 +171,8 @@ module tb_timing;
       DEFAULT_PRESCALER, DEFAULT_PROP_SEG, DEFAULT_PHASE_SEG1, DEFAULT_PHASE_SEG2, DEFAULT_SJW
   );
   timing_t pending_timing;
+  logic pending_sam;
+  int sam_setting = SAM_SET_OFF;
   int unsigned timing_requests = 0;
   int unsigned timing_commits = 0;
   bit commit_now = 1'b0;
@@ -164,6 +188,8 @@ module tb_timing;
   int unsigned timing_changes = 0;
   int unsigned group_edges[GROUP_COUNT] = '{default: 0};
   int unsigned class_edges[CLASS_COUNT] = '{default: 0};
+  int unsigned sam_samples[SAM_CLASS_COUNT] = '{default: 0};
+  int unsigned sam_value_checks = 0;
   int unsigned boundary_edges[2][BOUNDARY_COUNT] = '{default: '{default: 0}};
   group_e group;
   int seed;
@@ -180,22 +206,23 @@ module tb_timing;
   int last_strobe = STROBE_NONE;
 
   olive_sync_resync u_resync (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_rx_fall    (rx_fall),
-      .i_position   (position),
-      .i_segment    (segment),
-      .i_prev_sample(sampled_bit),
-      .i_sample_now (sample_now),
-      .i_hs_enable  (hs_enable),
-      .i_tx_dominant(tx_dominant),
-      .i_derived    (derived),
-      .o_action     (action),
-      .o_hard_sync  (hard_sync),
-      .o_resync     (resync),
-      .o_limited    (limited),
-      .o_phase_valid(phase_valid),
-      .o_phase_error(phase_error)
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_rx_fall     (rx_fall),
+      .i_position    (position),
+      .i_segment     (segment),
+      .i_prev_sample (sampled_bit),
+      .i_sample_now  (sample_now),
+      .i_hs_enable   (hs_enable),
+      .i_tx_dominant (tx_dominant),
+      .i_derived     (derived),
+      .i_config_fault(1'b0),
+      .o_action      (action),
+      .o_hard_sync   (hard_sync),
+      .o_resync      (resync),
+      .o_limited     (limited),
+      .o_phase_valid (phase_valid),
+      .o_phase_error (phase_error)
   );
 
   olive_sync_seg_fsm u_seg_fsm (
@@ -204,9 +231,12 @@ module tb_timing;
       .i_derived     (derived),
       .i_action      (action),
       .i_rx_level    (rx_level),
+      .i_sam         (sam),
+      .i_config_fault(1'b0),
       .o_position    (position),
       .o_segment     (segment),
       .o_sample_now  (sample_now),
+      .o_sample_value(sample_value),
       .o_bit_end     (bit_end),
       .o_tx_point    (tx_point),
       .o_sample_point(sample_point),
@@ -214,30 +244,36 @@ module tb_timing;
   );
 
   olive_sync_timing_model u_model (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_derived     (derived),
-      .i_rx_level    (rx_level),
-      .i_rx_fall     (rx_fall),
-      .i_hs_enable   (hs_enable),
-      .i_tx_dominant (tx_dominant),
-      .o_action      (exp_action),
-      .o_position    (exp_position),
-      .o_segment     (exp_segment),
-      .o_sample_now  (exp_sample_now),
-      .o_bit_end     (exp_bit_end),
-      .o_tx_point    (exp_tx_point),
-      .o_sample_point(exp_sample_point),
-      .o_sampled_bit (exp_sampled_bit),
-      .o_hard_sync   (exp_hard_sync),
-      .o_resync      (exp_resync),
-      .o_limited     (exp_limited),
-      .o_phase_valid (exp_phase_valid),
-      .o_phase_error (exp_phase_error),
-      .o_position_nxt(exp_position_nxt),
-      .o_eligible    (exp_eligible),
-      .o_edge_error  (exp_edge_error),
-      .o_synced      (exp_synced)
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_derived         (derived),
+      .i_rx_level        (rx_level),
+      .i_rx_fall         (rx_fall),
+      .i_hs_enable       (hs_enable),
+      .i_tx_dominant     (tx_dominant),
+      .i_sam             (sam),
+      .o_action          (exp_action),
+      .o_position        (exp_position),
+      .o_segment         (exp_segment),
+      .o_sample_now      (exp_sample_now),
+      .o_sample_value    (exp_sample_value),
+      .o_bit_end         (exp_bit_end),
+      .o_tx_point        (exp_tx_point),
+      .o_sample_point    (exp_sample_point),
+      .o_sampled_bit     (exp_sampled_bit),
+      .o_hard_sync       (exp_hard_sync),
+      .o_resync          (exp_resync),
+      .o_limited         (exp_limited),
+      .o_phase_valid     (exp_phase_valid),
+      .o_phase_error     (exp_phase_error),
+      .o_position_nxt    (exp_position_nxt),
+      .o_eligible        (exp_eligible),
+      .o_edge_error      (exp_edge_error),
+      .o_synced          (exp_synced),
+      .o_first_taken     (exp_first_taken),
+      .o_second_taken    (exp_second_taken),
+      .o_majority_used   (exp_majority_used),
+      .o_majority_differs(exp_majority_differs)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -361,6 +397,15 @@ module tb_timing;
     endcase
   endfunction
 
+  function automatic string sam_class_name(input int index);
+    case (index)
+      SAM_MAJORITY: return "majority of three samples";
+      SAM_MAJORITY_DIFFERS: return "majority differs from the sample-clock level";
+      SAM_FIRST_MISSING: return "first sample missing after a lengthening";
+      default: return "both earlier samples missing after a lengthening";
+    endcase
+  endfunction
+
   function automatic string group_name(input int index);
     case (index)
       GRP_SWEEP: return "sweep (edge at every position)";
@@ -400,12 +445,15 @@ module tb_timing;
   function automatic void report_error(input string what);
     errors++;
     if (errors <= MAX_PRINTED_ERRORS) begin
-      $display({"ERROR tb_timing clock %0d: %s | pos %0d seg %s rx_fall %b rx_level %b hs %b ",
-                "txdom %b prev_sample %b timing P%0d/%0d/%0d/%0d/%0d group %s"}, cycle, what,
-                 exp_position, segment_name(exp_segment), rx_fall, rx_level, hs_enable,
-                 tx_dominant, exp_sampled_bit, active_timing.prescaler, active_timing.prop_seg,
-                 active_timing.phase_seg1, active_timing.phase_seg2, active_timing.sjw, group_name(
-                 group));
+      // A concatenated format must go through $sformatf: $display takes only a literal
+      $display("%s",
+               $sformatf(
+                   {"ERROR tb_timing clock %0d: %s | pos %0d seg %s rx_fall %b rx_level %b hs %b ",
+                    "txdom %b prev_sample %b timing P%0d/%0d/%0d/%0d/%0d sam %b group %s"}, cycle,
+                     what, exp_position, segment_name(exp_segment), rx_fall, rx_level, hs_enable,
+                     tx_dominant, exp_sampled_bit, active_timing.prescaler, active_timing.prop_seg,
+                     active_timing.phase_seg1, active_timing.phase_seg2, active_timing.sjw, sam,
+                     group_name(group)));
     end
   endfunction
 
@@ -581,6 +629,19 @@ module tb_timing;
       end
       if (exp_sample_now != sample_now) compare_fail("o_sample_now", exp_sample_now, sample_now);
       if (exp_bit_end != bit_end) compare_fail("o_bit_end", exp_bit_end, bit_end);
+      // The sample value is defined in the sample clock
+      if (exp_sample_now) begin
+        sam_value_checks++;
+        if (exp_sample_value != sample_value) begin
+          compare_fail("o_sample_value", exp_sample_value, sample_value);
+        end
+        if (sam) begin
+          if (exp_majority_used) sam_samples[SAM_MAJORITY]++;
+          if (exp_majority_differs) sam_samples[SAM_MAJORITY_DIFFERS]++;
+          if (!exp_first_taken && exp_second_taken) sam_samples[SAM_FIRST_MISSING]++;
+          if (!exp_first_taken && !exp_second_taken) sam_samples[SAM_BOTH_MISSING]++;
+        end
+      end
       if (rx_fall) begin
         edges_checked++;
         group_edges[group]++;
@@ -609,6 +670,7 @@ module tb_timing;
     // cfg commits in a bit_end clock; reset loads a set as well
     if (commit_now) begin
       active_timing <= pending_timing;
+      sam <= pending_sam;
       derived <= derive(pending_timing);
       timing_commits <= timing_requests;
       timing_changes <= timing_changes + 1;
@@ -635,6 +697,11 @@ module tb_timing;
 
   task automatic request_timing(input timing_t timing);
     pending_timing = timing;
+    case (sam_setting)
+      SAM_SET_OFF: pending_sam = 1'b0;
+      SAM_SET_ON: pending_sam = 1'b1;
+      default: pending_sam = 1'(urand(1));
+    endcase
     timing_requests++;
   endtask
 
@@ -1151,28 +1218,36 @@ module tb_timing;
                      prescalers[i], PROP_SEG_MAX, PHASE_SEG1_MAX, PHASE_SEG2_MAX, SJW_MAX));
     end
 
-    group = GRP_SWEEP;
-    foreach (sets[i]) sweep_set(sets[i]);
+    // The directed groups with triple sampling off, then on
+    for (int sam_pass = SAM_SET_OFF; sam_pass <= SAM_SET_ON; sam_pass++) begin
+      sam_setting = sam_pass;
+      $display("tb_timing: directed groups with triple sampling %s", sam_pass ? "on" : "off");
 
-    group = GRP_SJW_LIMIT;
-    foreach (sets[i]) sjw_limit_set(sets[i]);
-    for (int i = 0; i < RANDOM_SETS_SJW; i++) sjw_limit_set(random_timing());
+      group = GRP_SWEEP;
+      foreach (sets[i]) sweep_set(sets[i]);
 
-    group = GRP_SAMPLE_CLOCK;
-    foreach (sets[i]) sample_clock_set(sets[i]);
+      group = GRP_SJW_LIMIT;
+      foreach (sets[i]) sjw_limit_set(sets[i]);
+      for (int i = 0; i < RANDOM_SETS_SJW; i++) sjw_limit_set(random_timing());
 
-    group = GRP_TX_RULE;
-    foreach (sets[i]) tx_rule_set(sets[i]);
+      group = GRP_SAMPLE_CLOCK;
+      foreach (sets[i]) sample_clock_set(sets[i]);
 
-    group = GRP_SECOND_EDGE;
-    foreach (sets[i]) second_edge_set(sets[i]);
+      group = GRP_TX_RULE;
+      foreach (sets[i]) tx_rule_set(sets[i]);
 
-    group = GRP_PREV_DOMINANT;
-    foreach (sets[i]) begin
-      prev_dominant_case(sets[i], 1'b0);
-      if (bit_clks(sets[i]) <= LONG_BIT_CLOCKS) prev_dominant_case(sets[i], 1'b1);
+      group = GRP_SECOND_EDGE;
+      foreach (sets[i]) second_edge_set(sets[i]);
+
+      group = GRP_PREV_DOMINANT;
+      foreach (sets[i]) begin
+        prev_dominant_case(sets[i], 1'b0);
+        if (bit_clks(sets[i]) <= LONG_BIT_CLOCKS) prev_dominant_case(sets[i], 1'b1);
+      end
     end
 
+    // Random runs: triple sampling drawn for every timing set
+    sam_setting = SAM_SET_RANDOM;
     group = GRP_STROBE_ORDER;
     for (int i = 0; i < STROBE_RUNS; i++) random_run(STROBE_RUN_CLOCKS, 1'b0, 1'b0, 1'b1);
 
@@ -1201,6 +1276,13 @@ module tb_timing;
              boundary_edges[SIGN_EARLY][0], boundary_edges[SIGN_EARLY][1],
              boundary_edges[SIGN_EARLY][2], boundary_edges[SIGN_EARLY][3],
              boundary_edges[SIGN_EARLY][4]);
+    $display("tb_timing: %0d sample values compared", sam_value_checks);
+    for (int i = 0; i < SAM_CLASS_COUNT; i++) begin
+      $display("tb_timing: triple sampling %-48s samples %0d", sam_class_name(i), sam_samples[i]);
+      if (sam_samples[i] == 0) begin
+        report_error($sformatf("no sample clock of kind: %s", sam_class_name(i)));
+      end
+    end
     for (int i = 0; i < CLASS_COUNT; i++) begin
       if (class_edges[i] == 0) report_error($sformatf("no edge of class: %s", class_name(i)));
     end
