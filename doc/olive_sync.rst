@@ -751,7 +751,8 @@ the unit boundaries: transmit and sample points alternate; ``o_can_tx`` changes 
 after a transmit point, at a dominant-timeout release, at a fail-silent hold or at a mode change;
 ``o_hard_sync`` and ``o_resync`` never come together; the active set changes only at the end of a
 bit on an idle bus; ``o_irq`` equals the OR of both flag registers masked; ``o_can_tx`` is
-recessive in LISTEN_ONLY, LOOPBACK_INTERNAL and FAIL_SILENT. Assertions whose invariant assumes an
+recessive in LISTEN_ONLY, LOOPBACK_INTERNAL and FAIL_SILENT; the prescaler changes only while the
+receive filter is quiet. Assertions whose invariant assumes an
 intact configuration are disabled while ``cfg`` reports a configuration fault (``o_config_fault``:
 a parity mismatch now, or FAIL_SILENT).
 
@@ -765,7 +766,8 @@ RESET_LEVEL).
 
 ``olive_sync_rx_filter``: in ``i_rx_sync``, ``i_tx_level`` (transmit level of ``tx_ctrl``),
 ``i_loopback`` (active mode is LOOPBACK_INTERNAL: filter ``i_tx_level`` instead of ``i_rx_sync``),
-``i_prescaler [7:0]``; out ``o_rx_level`` (flop, reset 1), ``o_rx_fall`` (flop strobe, first
+``i_prescaler [7:0]``, ``i_config_fault`` (assertions only); out ``o_rx_level`` (flop, reset
+1), ``o_rx_fall`` (flop strobe, first
 dominant clock of ``o_rx_level``), ``o_pending`` (count non-zero).
 
 ``olive_sync_resync``: in ``i_rx_fall``, ``i_position [POS_W-1:0]``, ``i_segment``,

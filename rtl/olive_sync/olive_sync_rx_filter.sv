@@ -11,6 +11,8 @@ module olive_sync_rx_filter
     input  logic               i_tx_level,
     input  logic               i_loopback,
     input  logic [FIELD_W-1:0] i_prescaler,
+    // A parity mismatch or fail-silent: the prescaler and mode may have been upset
+    input  logic               i_config_fault,
     output logic               o_rx_level,
     output logic               o_rx_fall,
     output logic               o_pending
@@ -82,27 +84,22 @@ module olive_sync_rx_filter
 
   // The qualification count never passes the prescaler
   a_count_bounded : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n || !chk_armed_r)
+    @(posedge i_clk) disable iff (!i_rst_n || !chk_armed_r || i_config_fault)
     differ_count_r <= i_prescaler);
-
-  // The prescaler changes only while the filter is quiet (commit condition)
-  a_prescaler_changes_quiet : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n || !chk_armed_r)
-    o_pending |=> $stable(i_prescaler) || !o_pending);
 
   // Pending is exactly a transition being qualified
   a_pending_is_count : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n || !chk_armed_r)
+    @(posedge i_clk) disable iff (!i_rst_n || !chk_armed_r || i_config_fault)
     o_pending == (differ_count_r != COUNT_ZERO));
 
   // The falling-edge strobe is one clock wide
   a_fall_strobe : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n || !chk_armed_r)
+    @(posedge i_clk) disable iff (!i_rst_n || !chk_armed_r || i_config_fault)
     o_rx_fall |=> !o_rx_fall);
 
   // The strobe marks exactly the first dominant clock of the filtered level
   a_fall_is_first_dominant : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n || !chk_armed_r)
+    @(posedge i_clk) disable iff (!i_rst_n || !chk_armed_r || i_config_fault)
     1'b1 |=> (o_rx_fall == ((o_rx_level == DOMINANT) && ($past(o_rx_level) == RECESSIVE))));
 
   // verilog_format: on
@@ -152,18 +149,18 @@ module olive_sync_rx_filter
 
   // The level holds unless the selected input has shown one value on P + 1 consecutive clocks
   a_level_needs_run : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n || !chk_armed_r)
+    @(posedge i_clk) disable iff (!i_rst_n || !chk_armed_r || i_config_fault)
     (chk_run < chk_needed) |=> $stable(o_rx_level));
 
   // A selected input held on P + 1 consecutive clocks is the level from the next clock
   a_level_follows_run : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n || !chk_armed_r)
+    @(posedge i_clk) disable iff (!i_rst_n || !chk_armed_r || i_config_fault)
     (chk_run >= chk_needed) |=> (o_rx_level == $past(chk_source)));
 
   // In internal loopback the pin is ignored: with the transmit level steady for P + 1 clocks the
   // level is the transmit level, whatever the pin shows
   a_loopback_ignores_pin : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n || !chk_armed_r)
+    @(posedge i_clk) disable iff (!i_rst_n || !chk_armed_r || i_config_fault)
     i_loopback && (chk_run >= chk_needed) |=> (o_rx_level == $past(i_tx_level)));
 
   // verilog_format: on

@@ -240,6 +240,9 @@ module olive_sync_seg_fsm
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       awaiting_sample_r <= 1'b0;
+    end else if (i_config_fault) begin
+      // A corrupted set may skip sample points; the history restarts with the repaired set
+      awaiting_sample_r <= 1'b0;
     end else if (bit_start) begin
       awaiting_sample_r <= 1'b1;
     end else if (sample_now) begin
@@ -348,7 +351,7 @@ module olive_sync_seg_fsm
   else $error("seg_fsm: sample clock outside PHASE_SEG1");
 
   a_bit_start_on_quantum :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_config_fault)
     (position_r == POS_ZERO) |-> (quantum_count_r == COUNT_ZERO) && (segment_r == SEG_SYNC))
   else $error("seg_fsm: position 0 off a quantum boundary or outside SYNC_SEG");
 

@@ -164,15 +164,16 @@ module olive_sync_top
   assign loopback_internal = (mode == MODE_LOOPBACK_INTERNAL);
 
   olive_sync_rx_filter u_rx_filter (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_rx_sync  (rx_sync),
-      .i_tx_level (tx_level),
-      .i_loopback (loopback_internal),
-      .i_prescaler(active.prescaler),
-      .o_rx_level (rx_level),
-      .o_rx_fall  (rx_fall),
-      .o_pending  (rx_pending)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_rx_sync     (rx_sync),
+      .i_tx_level    (tx_level),
+      .i_loopback    (loopback_internal),
+      .i_prescaler   (active.prescaler),
+      .i_config_fault(config_fault),
+      .o_rx_level    (rx_level),
+      .o_rx_fall     (rx_fall),
+      .o_pending     (rx_pending)
   );
 
   olive_sync_resync u_resync (
@@ -386,6 +387,9 @@ module olive_sync_top
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       awaiting_sample_r <= 1'b0;
+    end else if (config_fault) begin
+      // A corrupted set may skip sample points; the history restarts with the repaired set
+      awaiting_sample_r <= 1'b0;
     end else if (o_tx_point) begin
       awaiting_sample_r <= 1'b1;
     end else if (o_sample_point) begin
@@ -448,9 +452,14 @@ module olive_sync_top
     @(posedge i_clk) disable iff (!i_rst_n)
     o_irq == ((|(u_regs.flags_r & u_regs.irq_mask_r)) || (|(u_regs.flags2_r & u_regs.irq_mask2_r))));
 
+  // The prescaler changes only while the receive filter is quiet (a commit condition)
+  a_top_prescaler_changes_quiet : assert property (
+    @(posedge i_clk) disable iff (!i_rst_n || config_fault)
+    rx_pending |=> $stable(active.prescaler) || !rx_pending);
+
   // A loop-delay record needs a pin the node drives
   a_top_loop_needs_pin : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || config_fault)
     loop_valid |-> !$past(mode_holds_pin));
 
   // verilog_format: on

@@ -104,15 +104,16 @@ module tb_rx_filter;
   logic pending_trace[$];
 
   olive_sync_rx_filter u_dut (
-      .i_clk      (clk),
-      .i_rst_n    (rst_n),
-      .i_rx_sync  (rx_sync),
-      .i_tx_level (tx_level),
-      .i_loopback (loopback),
-      .i_prescaler(prescaler),
-      .o_rx_level (rx_level),
-      .o_rx_fall  (rx_fall),
-      .o_pending  (pending)
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_rx_sync     (rx_sync),
+      .i_tx_level    (tx_level),
+      .i_loopback    (loopback),
+      .i_prescaler   (prescaler),
+      .i_config_fault(1'b0),
+      .o_rx_level    (rx_level),
+      .o_rx_fall     (rx_fall),
+      .o_pending     (pending)
   );
 
   assign rx_sync  = sources_apart ? pin_drive : (loopback ? noise : filter_input);

@@ -76,15 +76,16 @@ module tb_sam;
   string scenario;
 
   olive_sync_rx_filter u_filter (
-      .i_clk      (clk),
-      .i_rst_n    (rst_n),
-      .i_rx_sync  (pin),
-      .i_tx_level (RECESSIVE),
-      .i_loopback (1'b0),
-      .i_prescaler(derived.prescaler),
-      .o_rx_level (rx_level),
-      .o_rx_fall  (rx_fall),
-      .o_pending  (rx_pending)
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_rx_sync     (pin),
+      .i_tx_level    (RECESSIVE),
+      .i_loopback    (1'b0),
+      .i_prescaler   (derived.prescaler),
+      .i_config_fault(1'b0),
+      .o_rx_level    (rx_level),
+      .o_rx_fall     (rx_fall),
+      .o_pending     (rx_pending)
   );
 
   olive_sync_resync u_resync (
