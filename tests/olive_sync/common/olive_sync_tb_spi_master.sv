@@ -138,4 +138,103 @@ module olive_sync_tb_spi_master (
     end
   endtask
 
+  // ---------------------------------------------------------------------------------------------
+  // CRC-protected frames (CONTROL.SPI_CRC_EN set): CRC-8, polynomial 0x07, initial value 0xFF,
+  // MSB first, no final XOR.
+  //   crc8_byte(crc, value)        one byte into a running CRC; start from CRC8_INIT
+  //   write_regs_crc(addr, n, data)
+  //       CMD, n data bytes (byte k in data[8k+7:8k]), CRC over CMD and the data
+  //   write_frame_crc(addr, n, data, flip_bit, sent_bytes)
+  //       the same frame, with frame bit flip_bit inverted (0 = MSB of CMD, -1 = none) and only
+  //       the first sent_bytes bytes of the n + 2 clocked out (-1 = whole frame)
+  //   read_regs_crc(addr, len, data, crc_ok)
+  //       MOSI CMD, LEN, then len 0x00 bytes; data gets D0 .. D(len-1) from MISO, crc_ok whether
+  //       the CRC byte after them matches CMD and the returned bytes
+  //   read_frame_crc(addr, len_field, bytes_after_cmd, data, crc_byte, crc_ok)
+  //       the same with any LEN value and any frame length (bad input); data and crc_byte as the
+  //       frame returned them, crc_ok as above for min(len_field, 8) data bytes
+  // ---------------------------------------------------------------------------------------------
+  localparam logic [7:0] CRC8_POLY = 8'h07;
+  localparam logic [7:0] CRC8_INIT = 8'hFF;
+  localparam int CRC_FRAME_MAX_BYTES = FRAME_MAX_BITS / BYTE_BITS;
+
+  function automatic logic [7:0] crc8_byte(input logic [7:0] crc, input logic [7:0] value);
+    logic [7:0] result;
+    result = crc;
+    for (int bit_index = BYTE_BITS - 1; bit_index >= 0; bit_index--) begin
+      if (result[7] ^ value[bit_index]) result = {result[6:0], 1'b0} ^ CRC8_POLY;
+      else result = {result[6:0], 1'b0};
+    end
+    return result;
+  endfunction
+
+  task automatic write_frame_crc(input logic [6:0] addr, input int num_bytes,
+                                 input logic [63:0] data, input int flip_bit, input int sent_bytes);
+    logic [FRAME_MAX_BITS-1:0] mosi_bits;
+    logic [FRAME_MAX_BITS-1:0] miso_bits;
+    logic [7:0] crc;
+    int frame_bytes;
+    if ((num_bytes < 0) || (num_bytes > MAX_DATA_BYTES)) begin
+      $fatal(1, "spi master: CRC write of %0d bytes is out of 0..%0d", num_bytes, MAX_DATA_BYTES);
+    end
+    frame_bytes = num_bytes + 2;
+    if ((flip_bit < -1) || (flip_bit >= BYTE_BITS * frame_bytes)) begin
+      $fatal(1, "spi master: flip of bit %0d outside a frame of %0d bytes", flip_bit, frame_bytes);
+    end
+    if ((sent_bytes < -1) || (sent_bytes > frame_bytes)) begin
+      $fatal(1, "spi master: %0d bytes sent of a frame of %0d", sent_bytes, frame_bytes);
+    end
+    mosi_bits = '0;
+    mosi_bits[FRAME_MAX_BITS-1-:BYTE_BITS] = {CMD_WRITE, addr};
+    crc = crc8_byte(CRC8_INIT, {CMD_WRITE, addr});
+    for (int byte_index = 0; byte_index < num_bytes; byte_index++) begin
+      mosi_bits[FRAME_MAX_BITS-1-BYTE_BITS*(byte_index+1)-:BYTE_BITS] =
+          data[BYTE_BITS*byte_index+:BYTE_BITS];
+      crc = crc8_byte(crc, data[BYTE_BITS*byte_index+:BYTE_BITS]);
+    end
+    mosi_bits[FRAME_MAX_BITS-1-BYTE_BITS*(num_bytes+1)-:BYTE_BITS] = crc;
+    if (flip_bit >= 0) mosi_bits[FRAME_MAX_BITS-1-flip_bit] = !mosi_bits[FRAME_MAX_BITS-1-flip_bit];
+    frame_bits(mosi_bits, BYTE_BITS * ((sent_bytes < 0) ? frame_bytes : sent_bytes), miso_bits);
+  endtask
+
+  task automatic write_regs_crc(input logic [6:0] addr, input int num_bytes,
+                                input logic [63:0] data);
+    write_frame_crc(addr, num_bytes, data, -1, -1);
+  endtask
+
+  task automatic read_frame_crc(input logic [6:0] addr, input logic [7:0] len_field,
+                                input int bytes_after_cmd, output logic [63:0] data,
+                                output logic [7:0] crc_byte, output bit crc_ok);
+    logic [FRAME_MAX_BITS-1:0] mosi_bits;
+    logic [FRAME_MAX_BITS-1:0] miso_bits;
+    logic [7:0] crc;
+    int data_bytes;
+    if ((bytes_after_cmd < 0) || (bytes_after_cmd >= CRC_FRAME_MAX_BYTES)) begin
+      $fatal(1, "spi master: CRC read of %0d bytes after CMD is out of range", bytes_after_cmd);
+    end
+    mosi_bits = '0;
+    mosi_bits[FRAME_MAX_BITS-1-:BYTE_BITS] = {CMD_READ, addr};
+    mosi_bits[FRAME_MAX_BITS-1-BYTE_BITS-:BYTE_BITS] = len_field;
+    frame_bits(mosi_bits, BYTE_BITS * (bytes_after_cmd + 1), miso_bits);
+    data_bytes = (int'(len_field) > MAX_DATA_BYTES) ? MAX_DATA_BYTES : int'(len_field);
+    data = '0;
+    crc = crc8_byte(CRC8_INIT, {CMD_READ, addr});
+    for (int byte_index = 0; byte_index < data_bytes; byte_index++) begin
+      data[BYTE_BITS*byte_index+:BYTE_BITS] =
+          miso_bits[FRAME_MAX_BITS-1-BYTE_BITS*(byte_index+1)-:BYTE_BITS];
+      crc = crc8_byte(crc, data[BYTE_BITS*byte_index+:BYTE_BITS]);
+    end
+    crc_byte = miso_bits[FRAME_MAX_BITS-1-BYTE_BITS*(data_bytes+1)-:BYTE_BITS];
+    crc_ok   = (data_bytes + 1 <= bytes_after_cmd) && (crc_byte == crc);
+  endtask
+
+  task automatic read_regs_crc(input logic [6:0] addr, input int num_bytes,
+                               output logic [63:0] data, output bit crc_ok);
+    logic [7:0] crc_byte;
+    if ((num_bytes < 1) || (num_bytes > MAX_DATA_BYTES)) begin
+      $fatal(1, "spi master: CRC read of %0d bytes is out of 1..%0d", num_bytes, MAX_DATA_BYTES);
+    end
+    read_frame_crc(addr, 8'(num_bytes), num_bytes + 1, data, crc_byte, crc_ok);
+  endtask
+
 endmodule

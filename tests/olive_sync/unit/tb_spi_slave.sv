@@ -1,6 +1,7 @@
 // Unit test of olive_sync_spi_slave behind the two-flop synchronizers, driven by the behavioral
 // SPI master: framing, drop rules, staged writes, reads with snapshot and live fetch, MISO timing,
-// busy and output enable, reset in the middle of a frame, for MAX_BYTES = 8 and a smaller limit.
+// busy and output enable, reset in the middle of a frame, for MAX_BYTES = 8 and a smaller limit;
+// CRC-8 frames: good, bit-flipped and truncated writes, reads with LEN, the mode latched per frame.
 `timescale 1ns / 1ps
 module tb_spi_slave;
   import olive_sync_pkg::*;
@@ -15,7 +16,7 @@ module tb_spi_slave;
   localparam int DUT_SMALL = 1;
   localparam int DUT_MAX_BYTES[NUM_DUTS] = '{8, 3};
   localparam int NUM_ADDRS = 128;
-  localparam int NUM_SNAPSHOT = 10;
+  localparam int NUM_SNAPSHOT = int'(ADDR_SNAPSHOT_LAST) - int'(ADDR_SNAPSHOT_FIRST) + 1;
   localparam int BYTE_BITS = 8;
   localparam int FRAME_MAX_BITS = 128;
   localparam int MAX_FRAME_BYTES = FRAME_MAX_BITS / BYTE_BITS;
@@ -27,6 +28,9 @@ module tb_spi_slave;
   localparam int LIVE_MIN_SPACING_CLOCKS = 6;
   localparam int PER_MILLE = 1000;
   localparam int RANDOM_FRAMES = 700;
+  localparam int RANDOM_CRC_FRAMES = 500;
+  localparam string CRC_VECTORS = "tests/cases/olive_sync/spi_crc_vectors.txt";
+  localparam int CRC_VECTOR_MAX_BYTES = 64;
 
   // Expected o_busy in a clock
   localparam int BUSY_LOW = 0;
@@ -52,7 +56,9 @@ module tb_spi_slave;
   logic [3:0] wr_count[NUM_DUTS];
   logic [8*SPI_MAX_BYTES_LIMIT-1:0] wr_data[NUM_DUTS];
   logic drop[NUM_DUTS];
+  logic crc_error[NUM_DUTS];
   logic busy[NUM_DUTS];
+  logic crc_enable;
 
   olive_sync_tb_spi_master u_master (
       .o_sclk(sclk_pin),
@@ -98,6 +104,7 @@ module tb_spi_slave;
         .i_cs_n       (cs_n_sync),
         .i_mosi       (mosi_sync),
         .i_rd_data    (rd_data[inst]),
+        .i_crc_enable (crc_enable),
         .o_miso       (miso[inst]),
         .o_miso_oe    (miso_oe[inst]),
         .o_rd_addr    (rd_addr[inst]),
@@ -107,6 +114,7 @@ module tb_spi_slave;
         .o_wr_count   (wr_count[inst]),
         .o_wr_data    (wr_data[inst]),
         .o_drop       (drop[inst]),
+        .o_crc_error  (crc_error[inst]),
         .o_busy       (busy[inst])
     );
   end
@@ -155,6 +163,15 @@ module tb_spi_slave;
   int frames_dropped;
   int frames_read;
   int frames_reset;
+  // CRC-mode outcomes of the full slave, as the model predicts them
+  int crc_frames_applied;
+  int crc_frames_error;
+  int crc_frames_dropped;
+  int crc_frames_read;
+  int crc_truncations_passed;
+  int crc_flips_injected;
+  int crc_flips_applied;
+  int crc_vectors_checked;
 
   bit prev_cs_n;
   bit prev_sclk;
@@ -167,6 +184,8 @@ module tb_spi_slave;
   longint rise_clock[NUM_DUTS][FRAME_MAX_BITS];
   longint apply_due[NUM_DUTS];
   longint drop_due[NUM_DUTS];
+  longint crc_error_due[NUM_DUTS];
+  bit frame_crc_mode[NUM_DUTS];  // CONTROL.SPI_CRC_EN as the slave took it at the frame start
   logic [ADDR_W-1:0] apply_addr[NUM_DUTS];
   int apply_count[NUM_DUTS];
   logic [63:0] apply_data[NUM_DUTS];
@@ -263,11 +282,176 @@ module tb_spi_slave;
     end
   endtask
 
+  // The bench's CRC-8, bit by bit as the slave shifts MOSI; checked against the vector file
+  function automatic logic [7:0] model_crc_bit(input logic [7:0] crc, input bit data_bit);
+    logic [7:0] shifted;
+    shifted = crc << 1;
+    return (crc[7] != data_bit) ? (shifted ^ 8'h07) : shifted;
+  endfunction
+
+  function automatic logic [7:0] model_crc_bytes(input logic [7:0] bytes[], input int count);
+    logic [7:0] crc;
+    crc = 8'hFF;
+    for (int byte_index = 0; byte_index < count; byte_index++) begin
+      for (int index = BYTE_BITS - 1; index >= 0; index--) begin
+        crc = model_crc_bit(crc, bytes[byte_index][index]);
+      end
+    end
+    return crc;
+  endfunction
+
+  // CRC over the first num_bits MOSI bits of the frame
+  function automatic logic [7:0] frame_crc(input int inst, input int num_bits);
+    logic [7:0] crc;
+    crc = 8'hFF;
+    for (int index = 0; index < num_bits; index++) crc = model_crc_bit(crc, frame_bit[inst][index]);
+    return crc;
+  endfunction
+
+  // A CRC read frame: D0 goes out during LEN as without CRC; with a legal LEN the slave then sends
+  // D1 .. D(LEN-1), the CRC over CMD and the bytes it returned, and 0x00 after it
+  task automatic check_read_bits_crc(input int inst);
+    logic [ADDR_W-1:0] addr;
+    logic [DATA_W-1:0] expected;
+    logic [DATA_W-1:0] expected_late;
+    logic [DATA_W-1:0] got;
+    logic [7:0] crc;
+    int bits;
+    int checked_bytes;
+    int len;
+    bits = frame_bits_count[inst];
+    for (int index = 0; (index < BYTE_BITS) && (index < bits); index++) begin
+      if (pin_miso[inst][index] !== 1'b0) begin
+        report_error(
+            $sformatf(
+            "dut %0d: CRC read, MISO %b in command bit %0d", inst, pin_miso[inst][index], index));
+      end
+    end
+    len = (bits >= 2 * BYTE_BITS) ? int'(frame_byte(inst, 1)) : 0;
+    if ((len >= 1) && (len <= DUT_MAX_BYTES[inst]))
+      checked_bytes = (bits + BYTE_BITS - 1) / BYTE_BITS - 1;
+    else checked_bytes = (bits > BYTE_BITS) ? 1 : 0;
+    crc = model_crc_bit(8'hFF, frame_bit[inst][0]);
+    for (int index = 1; index < BYTE_BITS; index++)
+      crc = model_crc_bit(crc, frame_bit[inst][index]);
+    for (int byte_index = 0; byte_index < checked_bytes; byte_index++) begin
+      addr = frame_addr(inst) + ADDR_W'(byte_index);
+      if ((byte_index < len) || (len < 1) || (len > DUT_MAX_BYTES[inst])) begin
+        if (in_snapshot_range(addr)) begin
+          expected = snapshot_value[inst][addr-ADDR_SNAPSHOT_FIRST];
+          expected_late = expected;
+        end else begin
+          expected = fetch_early[inst][byte_index];
+          expected_late = fetch_late[inst][byte_index];
+        end
+      end else if (byte_index == len) begin
+        expected = crc;
+        expected_late = crc;
+      end else begin
+        expected = 8'h00;
+        expected_late = 8'h00;
+      end
+      got = '0;
+      for (int index = 0; index < BYTE_BITS; index++) begin
+        got[BYTE_BITS-1-index] = pin_miso[inst][BYTE_BITS*(byte_index+1)+index];
+      end
+      // The CRC covers the bytes as returned; either legal fetch value is one of them
+      if (byte_index < len) begin
+        for (int index = BYTE_BITS - 1; index >= 0; index--) crc = model_crc_bit(crc, got[index]);
+      end
+      for (int index = 0; index < BYTE_BITS; index++) begin
+        if (BYTE_BITS * (byte_index + 1) + index >= bits) begin
+          got[BYTE_BITS-1-index] = 1'b0;
+          expected[BYTE_BITS-1-index] = 1'b0;
+          expected_late[BYTE_BITS-1-index] = 1'b0;
+        end
+      end
+      cases++;
+      if ((got !== expected) && (got !== expected_late)) begin
+        report_error($sformatf(
+                     "dut %0d: CRC read 0x%h LEN %0d MISO byte %0d gives 0x%h expected 0x%h%s",
+                     inst,
+                     frame_addr(
+                         inst
+                     ),
+                     len,
+                     byte_index + 1,
+                     got,
+                     expected,
+                     (expected != expected_late) ? $sformatf(
+                         " or 0x%h", expected_late
+                     ) : ""
+                     ));
+      end
+    end
+  endtask
+
+  // Drop rules with CRC on, in the order of the specification
+  task automatic close_frame_crc(input int inst);
+    int bits;
+    int frame_bytes;
+    int len;
+    bit is_write;
+    bits = frame_bits_count[inst];
+    frame_bytes = bits / BYTE_BITS;
+    is_write = (bits > 0) && frame_bit[inst][0];
+    cases++;
+    if (pin_rises != bits) begin
+      report_error(
+          $sformatf(
+          "dut %0d: the synchronized SCLK shows %0d rises, the pin %0d", inst, bits, pin_rises));
+    end
+    busy_open_until[inst] = clock_count + 1;
+    busy_open_high[inst]  = 1'b0;
+    if ((bits % BYTE_BITS != 0) || (frame_bytes < 2)) begin
+      drop_due[inst] = clock_count + 1;
+      if (inst == DUT_FULL) crc_frames_dropped++;
+    end else if (is_write) begin
+      if (frame_crc(inst, bits) != 8'h00) begin
+        crc_error_due[inst] = clock_count + 1;
+        if (inst == DUT_FULL) crc_frames_error++;
+      end else if ((frame_bytes - 2 < 1) || (frame_bytes - 2 > DUT_MAX_BYTES[inst])) begin
+        drop_due[inst] = clock_count + 1;
+        if (inst == DUT_FULL) crc_frames_dropped++;
+      end else begin
+        apply_due[inst]   = clock_count + 1;
+        apply_addr[inst]  = frame_addr(inst);
+        apply_count[inst] = frame_bytes - 2;
+        apply_data[inst]  = '0;
+        for (int byte_index = 0; byte_index < frame_bytes - 2; byte_index++) begin
+          apply_data[inst][BYTE_BITS*byte_index+:BYTE_BITS] = frame_byte(inst, byte_index + 1);
+        end
+        busy_open_high[inst] = 1'b1;
+        if (inst == DUT_FULL) crc_frames_applied++;
+      end
+    end else begin
+      len = int'(frame_byte(inst, 1));
+      if ((len < 1) || (len > DUT_MAX_BYTES[inst]) || (frame_bytes - 1 != len + 1)) begin
+        drop_due[inst] = clock_count + 1;
+        if (inst == DUT_FULL) crc_frames_dropped++;
+      end else if (inst == DUT_FULL) crc_frames_read++;
+    end
+    if ((bits >= BYTE_BITS) && !is_write) begin
+      if (snapshot_strobes[inst] != 1) begin
+        report_error(
+            $sformatf(
+            "dut %0d: %0d snapshot strobes in a CRC read frame", inst, snapshot_strobes[inst]));
+      end
+      if (!pin_frame_disturbed) check_read_bits_crc(inst);
+    end
+    frames_closed[inst]++;
+    in_frame[inst] = 1'b0;
+  endtask
+
   task automatic close_frame(input int inst);
     int bits;
     int data_bytes;
     bit is_write;
     bit dropped;
+    if (frame_crc_mode[inst]) begin
+      close_frame_crc(inst);
+      return;
+    end
     bits = frame_bits_count[inst];
     data_bytes = bits / BYTE_BITS - 1;
     is_write = (bits > 0) && frame_bit[inst][0];
@@ -343,6 +527,14 @@ module tb_spi_slave;
                    "dut %0d: o_drop %b expected %b", inst, drop[inst], drop_due[inst] == clock_count
                    ));
     end
+    if (crc_error[inst] !== (crc_error_due[inst] == clock_count)) begin
+      report_error($sformatf(
+                   "dut %0d: o_crc_error %b expected %b",
+                   inst,
+                   crc_error[inst],
+                   crc_error_due[inst] == clock_count
+                   ));
+    end
     // One snapshot per read frame, in the clock the command byte completes or the next
     if (rd_snapshot[inst] === 1'b1) begin
       if ((snapshot_window_first[inst] < 0) || (clock_count < snapshot_window_first[inst])
@@ -401,8 +593,12 @@ module tb_spi_slave;
     ignore_frame[inst] = 1'b1;
     apply_due[inst] = -1;
     drop_due[inst] = -1;
+    crc_error_due[inst] = -1;
     snapshot_window_first[inst] = -1;
     busy_open_until[inst] = -1;
+    if (crc_error[inst] !== 1'b0) begin
+      report_error($sformatf("dut %0d: o_crc_error %b in reset", inst, crc_error[inst]));
+    end
   endtask
 
   task automatic model_clock();
@@ -429,6 +625,7 @@ module tb_spi_slave;
       end else begin
         if (cs_fall) begin
           in_frame[inst] = 1'b1;
+          frame_crc_mode[inst] = crc_enable;
           frame_bits_count[inst] = 0;
           snapshot_strobes[inst] = 0;
           snapshot_window_first[inst] = -1;
@@ -688,6 +885,270 @@ module tb_spi_slave;
     end
   endtask
 
+  // ---------------------------------------------------------------------------------------------
+  // CRC-8 frames
+  // ---------------------------------------------------------------------------------------------
+  // The bench's, the master's and the package's CRC against the vectors of the independent model
+  task automatic test_crc_vectors();
+    int file;
+    int count;
+    int num_vectors;
+    int num_bytes;
+    int value;
+    string header;
+    logic [7:0] bytes[];
+    logic [7:0] expected;
+    logic [7:0] master_crc;
+    logic [7:0] package_crc;
+    file = $fopen(CRC_VECTORS, "r");
+    if (file == 0) begin
+      report_error($sformatf("cannot open %s", CRC_VECTORS));
+      return;
+    end
+    count = $fgets(header, file);
+    if ((count == 0) || (header.substr(0, 0) != "#")) report_error("CRC vectors: no header line");
+    if ($fscanf(file, " vectors %d", num_vectors) != 1) begin
+      report_error("CRC vectors: no vector count");
+      $fclose(file);
+      return;
+    end
+    for (int vector = 0; vector < num_vectors; vector++) begin
+      if (($fscanf(
+              file, " %d", num_bytes
+          ) != 1) || (num_bytes < 0) || (num_bytes > CRC_VECTOR_MAX_BYTES)) begin
+        report_error($sformatf("CRC vectors: unparsed length in vector %0d", vector));
+        break;
+      end
+      bytes = new[num_bytes];
+      master_crc = u_master.CRC8_INIT;
+      package_crc = SPI_CRC_INIT;
+      for (int byte_index = 0; byte_index < num_bytes; byte_index++) begin
+        if ($fscanf(file, " %h", value) != 1) report_error("CRC vectors: unparsed byte");
+        bytes[byte_index] = 8'(value);
+        master_crc = u_master.crc8_byte(master_crc, bytes[byte_index]);
+        package_crc = spi_crc_byte(package_crc, bytes[byte_index]);
+      end
+      if ($fscanf(file, " %h", value) != 1) report_error("CRC vectors: unparsed CRC");
+      expected = 8'(value);
+      cases++;
+      crc_vectors_checked++;
+      if ((model_crc_bytes(
+              bytes, num_bytes
+          ) !== expected) || (master_crc !== expected) || (package_crc !== expected)) begin
+        report_error($sformatf(
+                     "CRC vector %0d: bench 0x%h master 0x%h package 0x%h expected 0x%h",
+                     vector,
+                     model_crc_bytes(
+                         bytes, num_bytes
+                     ),
+                     master_crc,
+                     package_crc,
+                     expected
+                     ));
+      end
+    end
+    if (crc_vectors_checked != num_vectors) report_error("CRC vectors: file ended early");
+    $fclose(file);
+  endtask
+
+  // Changes the mode between frames, clear of any frame start
+  task automatic set_crc_mode(input bit enable);
+    wait_clocks(2);
+    crc_enable = enable;
+    wait_clocks(2);
+  endtask
+
+  function automatic logic [63:0] random_data();
+    return {$urandom, $urandom};
+  endfunction
+
+  // Frame bits of a CRC write: CMD, the data bytes and their CRC
+  function automatic logic [FRAME_MAX_BITS-1:0] crc_write_bits(
+      input logic [ADDR_W-1:0] addr, input int num_bytes, input logic [8*MAX_FRAME_BYTES-1:0] data);
+    logic [FRAME_MAX_BITS-1:0] bits;
+    logic [7:0] crc;
+    bits = random_bits();
+    bits[FRAME_MAX_BITS-1-:BYTE_BITS] = {1'b1, addr};
+    crc = u_master.crc8_byte(8'hFF, {1'b1, addr});
+    for (int byte_index = 0; byte_index < num_bytes; byte_index++) begin
+      bits[FRAME_MAX_BITS-1-BYTE_BITS*(byte_index+1)-:BYTE_BITS] =
+          data[BYTE_BITS*byte_index+:BYTE_BITS];
+      crc = u_master.crc8_byte(crc, data[BYTE_BITS*byte_index+:BYTE_BITS]);
+    end
+    bits[FRAME_MAX_BITS-1-BYTE_BITS*(num_bytes+1)-:BYTE_BITS] = crc;
+    return bits;
+  endfunction
+
+  task automatic crc_read(input int len, input int bytes_after_cmd, input logic [7:0] len_field);
+    logic [63:0] data;
+    logic [7:0] crc_byte;
+    bit crc_ok;
+    u_master.read_frame_crc(ADDR_W'(random_address()), len_field, bytes_after_cmd, data, crc_byte,
+                            crc_ok);
+    // A legal read of the full slave in CRC mode returns a CRC that the master checks too
+    cases++;
+    if ((len >= 1) && (bytes_after_cmd == len + 1) && frame_crc_mode[DUT_FULL]
+        && !pin_frame_disturbed && !crc_ok) begin
+      report_error($sformatf("CRC read of LEN %0d: the master's CRC check failed", len));
+    end
+  endtask
+
+  task automatic random_crc_frame();
+    int num_bytes;
+    int len;
+    int applied_before;
+    num_bytes = int'($urandom_range(1, SPI_MAX_BYTES_LIMIT));
+    case ($urandom_range(
+        0, 9
+    ))
+      0, 1, 2: u_master.write_regs_crc(ADDR_W'(random_address()), num_bytes, random_data());
+      3: begin
+        applied_before = crc_frames_applied;
+        crc_flips_injected++;
+        u_master.write_frame_crc(ADDR_W'(random_address()), num_bytes, random_data(),
+                                 int'($urandom_range(0, BYTE_BITS * (num_bytes + 2) - 1)), -1);
+        wait_clocks(3);
+        crc_flips_applied += crc_frames_applied - applied_before;
+      end
+      4:
+      u_master.write_frame_crc(ADDR_W'(random_address()), num_bytes, random_data(), -1,
+                               int'($urandom_range(0, num_bytes + 1)));
+      5, 6: begin
+        len = int'($urandom_range(1, SPI_MAX_BYTES_LIMIT));
+        crc_read(len, len + 1, 8'(len));
+      end
+      7: begin
+        len = int'($urandom_range(0, 12));
+        crc_read(0, int'($urandom_range(1, MAX_FRAME_BYTES - 1)), 8'(len));
+      end
+      8: frame(random_bits(), int'($urandom_range(0, FRAME_MAX_BITS)));
+      default:
+      frame(command_bits($urandom_range(0, 1), ADDR_W'(random_address())),
+            BYTE_BITS * int'($urandom_range(1, MAX_FRAME_BYTES)));
+    endcase
+  endtask
+
+  task automatic test_crc_frames();
+    logic [8*MAX_FRAME_BYTES-1:0] data;
+    logic [FRAME_MAX_BITS-1:0] bits;
+    logic [7:0] prefix_crc;
+    logic [7:0] illegal_lens[5] = '{8'd0, 8'd9, 8'd15, 8'd128, 8'd255};
+    int applied_before;
+    int error_before;
+    bit snapshot_crc_ok;
+    set_speed(MIN_HALF_PERIOD_NS, MIN_GAP_NS, 0);
+    set_crc_mode(1'b1);
+    // Good frames of every data byte count; the small slave drops those above its limit
+    for (int num_bytes = 1; num_bytes <= SPI_MAX_BYTES_LIMIT; num_bytes++) begin
+      u_master.write_regs_crc(ADDR_W'($urandom_range(0, NUM_ADDRS - 1)), num_bytes, random_data());
+      u_master.write_regs_crc(ADDR_W'(NUM_ADDRS - 1 - num_bytes / 2), num_bytes, random_data());
+    end
+    // A single-bit error anywhere in the frame never reaches the registers
+    for (int num_bytes = 1; num_bytes <= SPI_MAX_BYTES_LIMIT; num_bytes++) begin
+      for (int flip_bit = 0; flip_bit < BYTE_BITS * (num_bytes + 2); flip_bit++) begin
+        applied_before = crc_frames_applied;
+        crc_flips_injected++;
+        u_master.write_frame_crc(ADDR_W'(random_address()), num_bytes, random_data(), flip_bit, -1);
+        wait_clocks(3);
+        crc_flips_applied += crc_frames_applied - applied_before;
+      end
+    end
+    // Cut at every byte boundary before the end, and in the middle of a byte
+    for (int num_bytes = 1; num_bytes <= SPI_MAX_BYTES_LIMIT; num_bytes++) begin
+      for (int sent_bytes = 0; sent_bytes <= num_bytes + 1; sent_bytes++) begin
+        u_master.write_frame_crc(ADDR_W'(random_address()), num_bytes, random_data(), -1,
+                                 sent_bytes);
+      end
+      data = {random_data(), random_data()};
+      bits = crc_write_bits(ADDR_W'(random_address()), num_bytes, data);
+      frame(bits, BYTE_BITS * (num_bytes + 2) - int'($urandom_range(1, BYTE_BITS - 1)));
+      frame(bits, BYTE_BITS * (num_bytes + 2) + int'($urandom_range(1, BYTE_BITS - 1)));
+    end
+    // The truncation that passes: the last byte sent equals the CRC of the bytes before it
+    for (int num_bytes = 1; num_bytes < SPI_MAX_BYTES_LIMIT; num_bytes++) begin
+      data = {random_data(), random_data()};
+      bits = crc_write_bits(ADDR_W'(random_address()), num_bytes, data);
+      prefix_crc = u_master.crc8_byte(8'hFF, bits[FRAME_MAX_BITS-1-:BYTE_BITS]);
+      for (int byte_index = 0; byte_index < num_bytes - 1; byte_index++) begin
+        prefix_crc = u_master.crc8_byte(prefix_crc, data[BYTE_BITS*byte_index+:BYTE_BITS]);
+      end
+      data[BYTE_BITS*(num_bytes-1)+:BYTE_BITS] = prefix_crc;
+      bits = crc_write_bits(bits[FRAME_MAX_BITS-2-:ADDR_W], num_bytes, data);
+      applied_before = crc_frames_applied;
+      error_before = crc_frames_error;
+      frame(bits, BYTE_BITS * (num_bytes + 1));
+      wait_clocks(3);
+      crc_truncations_passed += crc_frames_applied - applied_before;
+      cases++;
+      if ((num_bytes > 1) && (crc_frames_applied != applied_before + 1)) begin
+        report_error($sformatf(
+                     "a truncation after a matching byte of %0d was not predicted good", num_bytes
+                     ));
+      end
+      if ((num_bytes == 1) && (crc_frames_error != error_before)) begin
+        report_error("CMD and its CRC alone was predicted a CRC error");
+      end
+    end
+    // Good CRC, data byte count outside 1 .. MAX_BYTES: dropped
+    for (int num_bytes = 0; num_bytes <= MAX_FRAME_BYTES - 2; num_bytes++) begin
+      if ((num_bytes >= 1) && (num_bytes <= DUT_MAX_BYTES[DUT_SMALL])) continue;
+      data = {random_data(), random_data()};
+      frame(crc_write_bits(ADDR_W'(random_address()), num_bytes, data),
+            BYTE_BITS * (num_bytes + 2));
+    end
+    // Reads of every LEN, then illegal LEN values and wrong lengths
+    for (int len = 1; len <= SPI_MAX_BYTES_LIMIT; len++) begin
+      crc_read(len, len + 1, 8'(len));
+      u_master.read_frame_crc(ADDR_W'(ADDR_SNAPSHOT_FIRST + len - 1), 8'(len), len + 1, data[63:0],
+                              prefix_crc, snapshot_crc_ok);
+      cases++;
+      if (!snapshot_crc_ok)
+        report_error($sformatf("CRC read of the snapshot, LEN %0d: bad CRC", len));
+      crc_read(0, len + 1 + int'($urandom_range(1, MAX_FRAME_BYTES - len - 2)), 8'(len));
+      crc_read(0, int'($urandom_range(1, len)), 8'(len));
+    end
+    foreach (illegal_lens[index]) crc_read(0, 1, illegal_lens[index]);
+    for (int len = 0; len <= SPI_MAX_BYTES_LIMIT + 1; len++) crc_read(0, len + 1, 8'(len));
+    // Every frame length, nothing applied that the drop rules stop
+    for (int num_bits = 0; num_bits <= LONGEST_CHECKED_BITS + BYTE_BITS; num_bits++) begin
+      frame(command_bits(1'b1, ADDR_W'($urandom_range(0, NUM_ADDRS - 1))), num_bits);
+      frame(command_bits(1'b0, ADDR_W'($urandom_range(0, NUM_ADDRS - 1))), num_bits);
+    end
+    // The mode is taken at the frame start: a change in the middle of a frame acts on the next
+    for (int trial = 0; trial < 24; trial++) begin
+      fork
+        random_crc_frame();
+        begin
+          wait_clocks(int'($urandom_range(12, 60)));
+          crc_enable = !crc_enable;
+        end
+      join
+      random_crc_frame();
+    end
+    set_crc_mode(1'b1);
+    repeat (RANDOM_CRC_FRAMES / 2) random_crc_frame();
+    set_speed(MIN_HALF_PERIOD_NS, MIN_GAP_NS, 211);
+    repeat (RANDOM_CRC_FRAMES / 2) random_crc_frame();
+    // Reset in the middle of a CRC frame; the mode input stays set
+    set_speed(MIN_HALF_PERIOD_NS, MIN_GAP_NS, 0);
+    for (int trial = 0; trial < 12; trial++) begin
+      fork
+        u_master.write_regs_crc(ADDR_W'(random_address()), SPI_MAX_BYTES_LIMIT, random_data());
+        begin
+          wait_clocks(int'($urandom_range(20, 120)));
+          rst_n = 1'b0;
+          wait_clocks(int'($urandom_range(1, 3)));
+          rst_n = 1'b1;
+        end
+      join
+      random_crc_frame();
+      random_crc_frame();
+    end
+    // Back to frames without CRC
+    set_crc_mode(1'b0);
+    repeat (40) random_frame();
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -708,6 +1169,15 @@ module tb_spi_slave;
     pin_last_rise = 0;
     pin_frame_disturbed = 1'b0;
     live_changes_on = 1'b0;
+    crc_enable = 1'b0;
+    crc_frames_applied = 0;
+    crc_frames_error = 0;
+    crc_frames_dropped = 0;
+    crc_frames_read = 0;
+    crc_truncations_passed = 0;
+    crc_flips_injected = 0;
+    crc_flips_applied = 0;
+    crc_vectors_checked = 0;
     for (int inst = 0; inst < NUM_DUTS; inst++) begin
       frames_closed[inst] = 0;
       miso_change_time[inst] = 0;
@@ -715,6 +1185,8 @@ module tb_spi_slave;
       ignore_frame[inst] = 1'b1;
       apply_due[inst] = -1;
       drop_due[inst] = -1;
+      crc_error_due[inst] = -1;
+      frame_crc_mode[inst] = 1'b0;
       snapshot_window_first[inst] = -1;
       busy_open_until[inst] = -1;
       busy_open_high[inst] = 1'b0;
@@ -743,6 +1215,16 @@ module tb_spi_slave;
     wait_clocks(10);
     $display("tb_spi_slave: frames applied %0d, dropped %0d, read %0d, cut by reset %0d",
              frames_applied, frames_dropped, frames_read, frames_reset);
+    test_crc_vectors();
+    test_crc_frames();
+    wait_clocks(10);
+    $display("FIGURE tb_spi_slave crc_vectors_checked=%0d", crc_vectors_checked);
+    $display("FIGURE tb_spi_slave crc_single_bit_flips_injected=%0d applied=%0d target=0",
+             crc_flips_injected, crc_flips_applied);
+    $display("FIGURE tb_spi_slave crc_frames applied=%0d crc_error=%0d dropped=%0d read=%0d",
+             crc_frames_applied, crc_frames_error, crc_frames_dropped, crc_frames_read);
+    $display("FIGURE tb_spi_slave crc_truncations_passed_as_shorter_frame=%0d",
+             crc_truncations_passed);
     $display("RESULT tb_spi_slave cases=%0d errors=%0d", cases, errors);
     if (errors == 0) $finish;
     else $fatal(1, "tb_spi_slave: %0d errors", errors);
@@ -765,6 +1247,13 @@ module tb_spi_slave;
     else $error("dut %0d: o_drop longer than one clock", inst);
     assert property (@(posedge clk) disable iff (!rst_n) !(apply_seen && drop_seen))
     else $error("dut %0d: o_wr_apply and o_drop together", inst);
+    logic crc_error_seen;
+    assign crc_error_seen = crc_error[inst];
+    assert property (@(posedge clk) disable iff (!rst_n) crc_error_seen |=> !crc_error_seen)
+    else $error("dut %0d: o_crc_error longer than one clock", inst);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(crc_error_seen && (apply_seen || drop_seen)))
+    else $error("dut %0d: o_crc_error with o_wr_apply or o_drop", inst);
   end
 
 endmodule
