@@ -440,6 +440,9 @@ at its transmit point the pin goes dominant at position 2, so the echo is late e
   defaults.
 
 LOOP_DELAY_LAST holds the latest record, LOOP_DELAY_MAX the largest since reset or CLEAR_COUNTERS.
+The measurement ends at the first receive edge of the window, whoever drove it: when another node
+starts its dominant bit together with this one (a start of frame in arbitration) the record can be
+shorter than the own loop.
 In LISTEN_ONLY and LOOPBACK_INTERNAL the pin never goes dominant and nothing is measured.
 
 Operating modes
@@ -562,8 +565,8 @@ is checked by the rule in force at its start.
 CRC-8: polynomial x^8 + x^2 + x + 1 (0x07), initial value 0xFF, bits processed MSB first as they
 are shifted, no reflection, no final XOR. Its Hamming distance is 4 for codewords up to 127 bits
 (the x + 1 factor catches every odd number of bit errors, and the degree-7 primitive factor gives
-x a period of 127), so every 1-, 2- and 3-bit error in any frame of this port (at most 88 bits) is
-detected. With no final XOR, running the CRC over a message followed by its own CRC byte leaves 0.
+x a period of 127), so every 1-, 2- and 3-bit error in the covered bytes of any frame of this port
+(at most 80 bits: the command, eight data bytes and the CRC byte) is detected. With no final XOR, running the CRC over a message followed by its own CRC byte leaves 0.
 
 * Write frame: ``CMD, D0 .. D(n-1), CRC`` with CRC over CMD and the data bytes. The slave runs the
   CRC over every MOSI bit of the frame; the frame is good when the CRC over all its bytes, the last
@@ -585,6 +588,9 @@ detected. With no final XOR, running the CRC over a message followed by its own 
      dropped (SPI_DROPPED, counted).
 
   A dropped read frame has no side effect besides the count and the flag, as without CRC.
+* A bit error in the command's write bit turns a write frame into a read frame, which carries no
+  CRC from the host: it is never applied, and it is counted as a dropped frame (its length does not
+  match its LEN) or reads harmlessly, not counted as a CRC error.
 * A frame cut short at a byte boundary before its CRC byte is caught unless its last byte happens
   to equal the CRC of the bytes before it: one frame in 256 of such truncations passes as a shorter
   good frame. The CRC has no length field to catch that case.
