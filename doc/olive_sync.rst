@@ -733,8 +733,9 @@ bits (``derived_parity``), in the bit orders of ``olive_sync_pkg``.
   (from clock f + 2); reception, synchronization, sampling and the diagnostics run on with whatever
   the active set holds. FAIL_SILENT clears at the end of the clock of the next accepted commit (the
   host rewrites the shadow, and the commit follows at the idle bit boundary as always) or by reset.
-  A refused commit leaves it set. The flag rises once per fault; a mismatch that persists does not
-  set it again after a clear.
+  A refused commit leaves it set. An accepted commit in the clock of a mismatch clears it and raises
+  no CONFIG_FAULT: the commit replaces the whole active set, the mismatching values included. The
+  flag rises once per fault; a mismatch that persists does not set it again after a clear.
 * An upset that leaves the active set unable to reach its sample point (for example one that moves
   SP beyond the bit end) also stops the bus-idle count, so no commit can follow: reset is then the
   only recovery. The node stays fail-silent meanwhile.
