@@ -102,7 +102,8 @@ pnr:
 	  WORK_HOME=$(abspath $(BUILD)/pnr) NUM_CORES=$(JOBS)
 
 # Gate-level check of the synthesized netlist (release only, after make pnr): from X in Icarus
-# every output leaves reset known; then the sample-point test runs on the netlist in Verilator.
+# every output leaves reset known; then the sample-point test and the traffic test (SPI
+# configuration and commit, a frame sent and one received) run on the netlist in Verilator.
 GATE_NETLIST ?= $(BUILD)/pnr/results/sky130hd/olive_sync/base/1_2_yosys.v
 GATE_CELLS = $(PDK_ROOT)/sky130A/libs.ref/sky130_fd_sc_hd/verilog
 GATE_MODELS = $(GATE_CELLS)/primitives.v $(GATE_CELLS)/sky130_fd_sc_hd.v
@@ -110,10 +111,18 @@ GATE_MODELS = $(GATE_CELLS)/primitives.v $(GATE_CELLS)/sky130_fd_sc_hd.v
 # bench elaborates, and the bench measures only the default set
 GATE_PARAMS = PRESCALER = 5, PROP_SEG = 8, PHASE_SEG1 = 4, PHASE_SEG2 = 3, SJW = 3, \
   DOM_TIMEOUT_CLKS = 40000, SPI_MAX_BYTES = 8
+# The traffic test reads pins only: its models from its file list, the netlist for the RTL. It
+# runs on the named seeds and its bus trace goes through the sigrok check as in make test.
+GATE_TRAFFIC_TB = tb_top_gate_traffic
+GATE_TRAFFIC_MODELS = $(shell grep -E '^tests/' tests/olive_sync/top/$(GATE_TRAFFIC_TB).f)
+GATE_TRAFFIC_DIR = $(BUILD)/gate/$(GATE_TRAFFIC_TB)
+GATE_TRAFFIC_SEEDS = $(SEED_NAMES)
 
 gatesim:
 	$(call need_tool,iverilog)
 	$(call need_tool,verilator)
+	$(call need_tool,python3)
+	$(call need_tool,sigrok-cli)
 	@test -n "$(PDK_ROOT)" || { echo "FAIL: PDK_ROOT not set"; exit 1; }
 	@test -f $(GATE_NETLIST) || { echo "FAIL: $(GATE_NETLIST) missing: run make pnr"; exit 1; }
 	@mkdir -p $(BUILD)/gate
@@ -136,7 +145,26 @@ gatesim:
 	@grep -E "^(FIGURE|RESULT)" $(BUILD)/gate/tb_top_sample_point.log
 	@grep -qE "^RESULT tb_top_sample_point cases=[1-9][0-9]* errors=0$$" \
 	  $(BUILD)/gate/tb_top_sample_point.log || { echo "FAIL: gate tb_top_sample_point"; exit 1; }
-	@echo "gatesim: netlist leaves reset known from X; tb_top_sample_point passes on the netlist"
+	@test -n "$(GATE_TRAFFIC_MODELS)" || { echo "FAIL: no models for $(GATE_TRAFFIC_TB)"; exit 1; }
+	verilator $(VERILATOR_SIM_FLAGS) -DFUNCTIONAL -DUNIT_DELAY= --top-module $(GATE_TRAFFIC_TB) \
+	  -Mdir $(GATE_TRAFFIC_DIR) -o V$(GATE_TRAFFIC_TB) $(GATE_MODELS) \
+	  rtl/olive_sync/olive_sync_pkg.sv $(BUILD)/gate/olive_sync_top_gate.v $(GATE_TRAFFIC_MODELS) \
+	  tests/olive_sync/top/$(GATE_TRAFFIC_TB).sv > $(GATE_TRAFFIC_DIR).build.log 2>&1 || \
+	  { tail -30 $(GATE_TRAFFIC_DIR).build.log; echo "FAIL: build gate $(GATE_TRAFFIC_TB)"; exit 1; }
+	@for named in $(GATE_TRAFFIC_SEEDS); do \
+	  name=$${named%%:*}; seed=$${named##*:}; out=$(GATE_TRAFFIC_DIR)/$$name; log=$$out/run.log; \
+	  mkdir -p $$out; \
+	  $(GATE_TRAFFIC_DIR)/V$(GATE_TRAFFIC_TB) +verilator+rand+reset+2 +verilator+seed+$$seed \
+	    +seed=$$seed +outdir=$$out > $$log 2>&1 || \
+	    { tail -20 $$log; echo "FAIL: gate $(GATE_TRAFFIC_TB) seed $$name"; exit 1; }; \
+	  python3 tests/olive_sync/top/sigrok_check.py $$out/$(GATE_TRAFFIC_TB).vcd \
+	    $$out/$(GATE_TRAFFIC_TB).frames >> $$log 2>&1 || \
+	    { tail -5 $$log; echo "FAIL: gate $(GATE_TRAFFIC_TB) seed $$name sigrok check"; exit 1; }; \
+	  grep -E "^(FIGURE|SIGROK|RESULT)" $$log | sed "s/^/  [gate $$name] /"; \
+	  grep -qE "^RESULT $(GATE_TRAFFIC_TB) cases=[1-9][0-9]* errors=0$$" $$log || \
+	    { echo "FAIL: gate $(GATE_TRAFFIC_TB) seed $$name result"; exit 1; }; \
+	done
+	@echo "gatesim: reset known from X; tb_top_sample_point, $(GATE_TRAFFIC_TB) pass on the netlist"
 
 clean:
 	rm -rf $(BUILD)

@@ -55,6 +55,7 @@ module tb_gate_reset;
   localparam BUS_IDLE_RESET = 1'b0;
   localparam HS_ENABLED_RESET = 1'b0;
   localparam IRQ_RESET = 1'b0;
+  localparam [1:0] MODE_RESET = 2'b00;
 
   localparam integer RESET_CLOCKS = 4;
   // Recessive bits before each dominant pulse: at least the 11 of bus idle
@@ -69,9 +70,9 @@ module tb_gate_reset;
   localparam integer WAIT_SAMPLE_CLOCKS = 3 * BIT_CLOCKS;
   localparam integer WATCHDOG_CLOCKS = (PULSES + 2) * (IDLE_BITS + 2) * BIT_CLOCKS;
 
-  reg  clk;
-  reg  rst_n;
-  reg  can_rx;
+  reg clk;
+  reg rst_n;
+  reg can_rx;
   wire can_tx;
   wire spi_miso;
   wire spi_miso_oe;
@@ -84,6 +85,7 @@ module tb_gate_reset;
   wire bus_idle;
   wire hs_enabled;
   wire irq;
+  wire [1:0] mode;
 
   olive_sync_top u_dut (
       .i_clk         (clk),
@@ -105,10 +107,11 @@ module tb_gate_reset;
       .o_resync      (resync),
       .o_bus_idle    (bus_idle),
       .o_hs_enabled  (hs_enabled),
-      .o_irq         (irq)
+      .o_irq         (irq),
+      .o_mode        (mode)
   );
 
-  wire [11:0] outputs = {
+  wire [13:0] outputs = {
     can_tx,
     spi_miso,
     spi_miso_oe,
@@ -120,9 +123,10 @@ module tb_gate_reset;
     resync,
     bus_idle,
     hs_enabled,
-    irq
+    irq,
+    mode
   };
-  localparam [11:0] OUTPUTS_RESET = {
+  localparam [13:0] OUTPUTS_RESET = {
     CAN_TX_RESET,
     SPI_MISO_RESET,
     SPI_MISO_OE_RESET,
@@ -134,7 +138,8 @@ module tb_gate_reset;
     RESYNC_RESET,
     BUS_IDLE_RESET,
     HS_ENABLED_RESET,
-    IRQ_RESET
+    IRQ_RESET,
+    MODE_RESET
   };
 
   integer errors;
@@ -199,6 +204,12 @@ module tb_gate_reset;
       check_level("o_spi_miso_oe", spi_miso_oe, SPI_MISO_OE_RESET);
       check_level("o_bit_error", bit_error, BIT_ERROR_RESET);
       check_level("o_irq", irq, IRQ_RESET);
+      // No configuration is written: the mode stays NORMAL
+      if (mode !== MODE_RESET) begin
+        errors = errors + 1;
+        $display("ERROR o_mode is %b, expected %b at edge %0d (%0t)", mode, MODE_RESET, edges,
+                 $time);
+      end
       // Every edge in this test is eligible with hard sync enabled: a hard sync, never a resync
       check_level("o_resync", resync, RESYNC_RESET);
       if (hard_sync === 1'b1) begin

@@ -1,0 +1,10 @@
+# Traffic at the pins only, so that it also runs on the synthesized netlist: a timing set written
+# over SPI and committed, a frame sent with its echo and a frame received
+tests/olive_sync/top/olive_sync_tb_can_pkg.sv
+-f rtl/olive_sync/olive_sync.f
+tests/olive_sync/common/olive_sync_tb_spi_master.sv
+tests/olive_sync/top/olive_sync_tb_transceiver.sv
+tests/olive_sync/top/olive_sync_tb_bus.sv
+tests/olive_sync/top/olive_sync_tb_remote_node.sv
+tests/olive_sync/top/olive_sync_tb_bitstream.sv
+# sigrok
