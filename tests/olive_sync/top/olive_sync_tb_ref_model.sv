@@ -1,6 +1,7 @@
 // Reference model and scoreboard of olive_sync_top, written from the specification: cycle-based on
-// the DUT clock, it takes the DUT input pins, predicts every output pin and the register file each
-// clock, compares the pins every clock and checks every SPI read byte at the MISO pin.
+// the DUT clock, it takes the DUT input pins only, predicts every output pin and the register file
+// each clock (commit clock included), compares the pins every clock and checks every SPI read byte
+// at the MISO pin, CRC-protected frames included.
 `timescale 1ns / 1ps
 module olive_sync_tb_ref_model
   import olive_sync_pkg::*;
@@ -12,12 +13,11 @@ module olive_sync_tb_ref_model
     parameter int SJW = DEFAULT_SJW,
     parameter int DOM_TIMEOUT_CLKS = DEFAULT_DOM_TIMEOUT_CLKS,
     parameter int SPI_MAX_BYTES = DEFAULT_SPI_MAX_BYTES,
-    // The specification bounds the shadow multiplier at 16 clocks; one more for a registered strobe
-    parameter int DERIVE_MAX_CLKS = 17,
+    // Derived values of a shadow write in clock w are ready from clock w + 11
+    parameter int DERIVE_READY_CLKS = 11,
     // A read byte is fetched in the clock its previous bit is sampled, or up to two clocks later
     parameter int FETCH_WINDOW_CLKS = 3,
-    parameter int MAX_PRINTED_ERRORS = 40,
-    parameter int MAX_PRINTED_NOTES = 12
+    parameter int MAX_PRINTED_ERRORS = 40
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -41,9 +41,7 @@ module olive_sync_tb_ref_model
     input logic i_dut_bus_idle,
     input logic i_dut_hs_enabled,
     input logic i_dut_irq,
-    // Commit strobes of the DUT: they settle only the clocks the specification leaves open
-    input logic i_dut_commit,
-    input logic i_dut_refused
+    input logic [1:0] i_dut_mode
 );
 
   localparam int BUS_IDLE_SAT = BUS_IDLE_BITS;
@@ -55,6 +53,7 @@ module olive_sync_tb_ref_model
   localparam logic [ADDR_W-1:0] ADDR_MASK = 7'h7F;
   localparam int AGE_MAX = 1 << 20;
   localparam int WR_BYTES = SPI_MAX_BYTES_LIMIT;
+  localparam int MODES = 4;
 
   // ---------------------------------------------------------------------------------------------
   // Model state: the value of each flop during the current clock
@@ -69,12 +68,14 @@ module olive_sync_tb_ref_model
   logic rx_level_r;
   int rx_count_r;
   logic rx_fall_r;
-  // Segment machine
+  // Segment machine, with the triple-sampling marks
   int position_r;
   segment_e segment_r;
   logic tx_point_r;
   logic sample_point_r;
   logic sampled_bit_r;
+  logic sam_first_taken_r, sam_second_taken_r;
+  logic sam_first_value_r, sam_second_value_r;
   // Resync
   logic synced_r;
   logic hard_sync_r;
@@ -89,37 +90,59 @@ module olive_sync_tb_ref_model
   int bus_dom_run_r;
   logic bus_timeout_r;
   logic bus_timeout_set_r;
-  // Transmit control
+  // Transmit control: the transmit level and the pin flop, the loop-delay measurement
+  logic tx_level_r;
   logic can_tx_r;
   logic tx_enable_r;
   int tx_dom_run_r;
   logic tx_released_r;
   logic tx_timeout_set_r;
   logic bit_error_r;
+  logic loop_armed_r;
+  int loop_count_r;
+  logic loop_valid_r;
+  int loop_delay_r;
+  logic loop_late_r;
   // Configuration
   timing_t active_r;
+  mode_cfg_t active_mode_r;
   timing_t shadow_r;
-  int prescaler_r, ps1_start_r, sp_pos_r, bit_last_r, sjw_clks_r;
+  mode_cfg_t shadow_mode_r;
+  logic [FIELD_PARITY_W-1:0] shadow_parity_r;
+  int prescaler_r, ps1_start_r, sp_pos_r, bit_last_r, sjw_clks_r, sam_first_r, sam_second_r;
   logic pending_r;
   int derive_age_r;
   logic commit_r;
   logic refused_r;
-  logic commit_open_r;
   // Register file
   logic [FLAG_COUNT-1:0] flags_r;
   logic [FLAG_COUNT-1:0] irq_mask_r;
+  logic [FLAG2_COUNT-1:0] flags2_r;
+  logic [FLAG2_COUNT-1:0] irq_mask2_r;
+  logic lock_r;
+  logic crc_en_r;
   int bit_error_count_r;
   int limited_count_r;
   int drop_count_r;
   int refused_count_r;
   logic [PHASE_W-1:0] phase_last_r;
   logic [PHASE_W-1:0] phase_max_r;
+  logic [PHASE_W-1:0] phase_late_max_r;
+  logic [PHASE_W-1:0] phase_early_max_r;
+  int resync_count_r;
+  int hard_sync_count_r;
+  logic [LOOP_DELAY_W-1:0] loop_last_r;
+  logic [LOOP_DELAY_W-1:0] loop_max_r;
+  int locked_count_r;
+  int crc_error_count_r;
   logic irq_r;
   // SPI slave
   logic sclk_prev_r;
   logic cs_prev_r;
   logic armed_r;
   logic in_frame_r;
+  logic frame_crc_r;
+  logic [BYTE_BITS-1:0] crc_r;
   int frame_bits_r;
   logic [BYTE_BITS-1:0] shift_r;
   logic [BYTE_BITS-1:0] command_r;
@@ -129,7 +152,7 @@ module olive_sync_tb_ref_model
   int wr_count_r;
   logic [BYTE_BITS-1:0] wr_data_r[WR_BYTES];
   logic drop_r;
-  logic frame_tail_r;
+  logic crc_error_r;
   // Read prediction: candidate values of each fetched byte and of the counter snapshot
   logic [BYTE_BITS-1:0] fetch_value_r[MAX_FRAME_BYTES][FETCH_WINDOW_CLKS];
   logic [ADDR_W-1:0] fetch_addr_r[MAX_FRAME_BYTES];
@@ -149,14 +172,8 @@ module olive_sync_tb_ref_model
   int unsigned read_checks;
   int unsigned errors;
   int unsigned printed_errors;
-  int unsigned resolved_commits;
-  int unsigned open_commit_clocks;
-  int unsigned open_by_busy;
-  int unsigned open_by_derive;
   int unsigned clear_with_event;
   int unsigned w1c_with_event;
-  logic open_busy_r;
-  int open_age_r;
   int unsigned model_commits;
   int unsigned model_refusals;
   int unsigned model_drops;
@@ -169,6 +186,29 @@ module olive_sync_tb_ref_model
   int unsigned model_writes;
   int unsigned model_reads;
   int unsigned model_resets;
+  // New features
+  int unsigned mode_commits[MODES];
+  longint unsigned mode_clocks[MODES];
+  int unsigned model_sam_clocks;
+  int unsigned model_sam_overrides;
+  int unsigned model_loop_records;
+  int unsigned model_loop_late;
+  int unsigned model_locked_writes;
+  int unsigned model_lock_sets;
+  int unsigned model_crc_frames;
+  int unsigned model_crc_errors;
+  int unsigned model_crc_reads;
+  int unsigned model_crc_writes;
+  int unsigned model_crc_drops;
+  int unsigned model_clears;
+  int unsigned model_mode_refusals;
+  int unsigned ready_blocked_clocks;
+  int unsigned largest_committed_prescaler;
+  int unsigned long_quantum_commits;
+  int unsigned ready_edge_commits;
+  int unsigned busy_blocked_clocks;
+  int unsigned snapshot_reads;
+  int unsigned new_register_reads;
   string scenario;
 
   initial begin
@@ -179,10 +219,6 @@ module olive_sync_tb_ref_model
     read_checks = 0;
     errors = 0;
     printed_errors = 0;
-    resolved_commits = 0;
-    open_commit_clocks = 0;
-    open_by_busy = 0;
-    open_by_derive = 0;
     clear_with_event = 0;
     w1c_with_event = 0;
     model_commits = 0;
@@ -197,6 +233,30 @@ module olive_sync_tb_ref_model
     model_writes = 0;
     model_reads = 0;
     model_resets = 0;
+    for (int mode = 0; mode < MODES; mode++) begin
+      mode_commits[mode] = 0;
+      mode_clocks[mode]  = 0;
+    end
+    model_sam_clocks = 0;
+    model_sam_overrides = 0;
+    model_loop_records = 0;
+    model_loop_late = 0;
+    model_locked_writes = 0;
+    model_lock_sets = 0;
+    model_crc_frames = 0;
+    model_crc_errors = 0;
+    model_crc_reads = 0;
+    model_crc_writes = 0;
+    model_crc_drops = 0;
+    model_clears = 0;
+    model_mode_refusals = 0;
+    ready_blocked_clocks = 0;
+    largest_committed_prescaler = 0;
+    long_quantum_commits = 0;
+    ready_edge_commits = 0;
+    busy_blocked_clocks = 0;
+    snapshot_reads = 0;
+    new_register_reads = 0;
     pin_bits = 0;
     scenario = "start";
   end
@@ -222,24 +282,46 @@ module olive_sync_tb_ref_model
     return int'(SEG_PHASE1);
   endfunction
 
+  function automatic op_mode_e active_mode();
+    return op_mode_e'(active_mode_r.mode[1:0]);
+  endfunction
+
+  // The shadow set would be accepted: fields in range and parity as stored at the write
+  function automatic logic shadow_valid();
+    return timing_is_legal(shadow_r) && mode_cfg_is_legal(shadow_mode_r) &&
+        (fields_parity(shadow_r, shadow_mode_r) == shadow_parity_r);
+  endfunction
+
   function automatic logic [BYTE_BITS-1:0] status_value();
     logic [BYTE_BITS-1:0] status;
     status = '0;
     status[STATUS_BUS_IDLE] = bus_idle_r;
     status[STATUS_HS_ENABLED] = hs_enable_r;
     status[STATUS_SHADOW_PENDING] = pending_r;
-    status[STATUS_SHADOW_VALID] = timing_is_legal(shadow_r);
+    status[STATUS_SHADOW_VALID] = shadow_valid();
     status[STATUS_BUS_DOM_TIMEOUT] = bus_timeout_r;
     status[STATUS_TX_DOM_RELEASE] = tx_released_r;
     status[STATUS_SEGMENT_LSB+:2] = segment_r;
     return status;
   endfunction
 
-  // Value of a counter or phase-error byte, 0x18..0x21, as live state
+  // No parity fault can arise without injection, so FAIL_SILENT reads 0
+  function automatic logic [BYTE_BITS-1:0] status2_value();
+    logic [BYTE_BITS-1:0] status;
+    status = '0;
+    status[STATUS2_FAIL_SILENT] = 1'b0;
+    status[STATUS2_MODE_LSB+:2] = active_mode_r.mode[1:0];
+    status[STATUS2_SAM] = active_mode_r.sam[0];
+    return status;
+  endfunction
+
+  // Value of a counter or statistics byte, 0x18..0x2F, as live state
   function automatic logic [BYTE_BITS-1:0] counter_value(input logic [ADDR_W-1:0] addr);
-    logic [15:0] bit_errors, limited;
+    logic [15:0] bit_errors, limited, resyncs, hard_syncs;
     bit_errors = 16'(bit_error_count_r);
     limited = 16'(limited_count_r);
+    resyncs = 16'(resync_count_r);
+    hard_syncs = 16'(hard_sync_count_r);
     case (addr)
       ADDR_BIT_ERROR_COUNT_LO: return bit_errors[7:0];
       ADDR_BIT_ERROR_COUNT_HI: return bit_errors[15:8];
@@ -251,8 +333,30 @@ module olive_sync_tb_ref_model
       ADDR_PHASE_ERROR_LAST_HI: return phase_last_r[15:8];
       ADDR_PHASE_ERROR_MAX_LO: return phase_max_r[7:0];
       ADDR_PHASE_ERROR_MAX_HI: return phase_max_r[15:8];
+      ADDR_PHASE_ERROR_LATE_MAX_LO: return phase_late_max_r[7:0];
+      ADDR_PHASE_ERROR_LATE_MAX_HI: return phase_late_max_r[15:8];
+      ADDR_PHASE_ERROR_EARLY_MAX_LO: return phase_early_max_r[7:0];
+      ADDR_PHASE_ERROR_EARLY_MAX_HI: return phase_early_max_r[15:8];
+      ADDR_RESYNC_COUNT_LO: return resyncs[7:0];
+      ADDR_RESYNC_COUNT_HI: return resyncs[15:8];
+      ADDR_HARD_SYNC_COUNT_LO: return hard_syncs[7:0];
+      ADDR_HARD_SYNC_COUNT_HI: return hard_syncs[15:8];
+      ADDR_LOOP_DELAY_LAST_LO: return loop_last_r[7:0];
+      ADDR_LOOP_DELAY_LAST_HI: return loop_last_r[15:8];
+      ADDR_LOOP_DELAY_MAX_LO: return loop_max_r[7:0];
+      ADDR_LOOP_DELAY_MAX_HI: return loop_max_r[15:8];
+      ADDR_LOCKED_WRITE_COUNT: return 8'(locked_count_r);
+      ADDR_SPI_CRC_ERROR_COUNT: return 8'(crc_error_count_r);
       default: return 8'h00;
     endcase
+  endfunction
+
+  function automatic logic [BYTE_BITS-1:0] control_value();
+    logic [BYTE_BITS-1:0] control;
+    control = '0;
+    control[CONTROL_LOCK] = lock_r;
+    control[CONTROL_SPI_CRC_EN] = crc_en_r;
+    return control;
   endfunction
 
   // Live register value of any address in the current clock
@@ -260,20 +364,27 @@ module olive_sync_tb_ref_model
     case (addr)
       ADDR_ID: return ID_VALUE;
       ADDR_VERSION: return VERSION_VALUE;
-      ADDR_CONTROL: return 8'h00;
+      ADDR_CONTROL: return control_value();
       ADDR_STATUS: return status_value();
       ADDR_FLAGS: return {1'b0, flags_r};
       ADDR_IRQ_MASK: return {1'b0, irq_mask_r};
+      ADDR_FLAGS2: return {4'b0, flags2_r};
+      ADDR_IRQ_MASK2: return {4'b0, irq_mask2_r};
       ADDR_SHADOW_PRESCALER: return shadow_r.prescaler;
       ADDR_SHADOW_PROP_SEG: return shadow_r.prop_seg;
       ADDR_SHADOW_PHASE_SEG1: return shadow_r.phase_seg1;
       ADDR_SHADOW_PHASE_SEG2: return shadow_r.phase_seg2;
       ADDR_SHADOW_SJW: return shadow_r.sjw;
+      ADDR_SHADOW_MODE: return shadow_mode_r.mode;
+      ADDR_SHADOW_SAM: return shadow_mode_r.sam;
+      ADDR_STATUS2: return status2_value();
       ADDR_ACTIVE_PRESCALER: return active_r.prescaler;
       ADDR_ACTIVE_PROP_SEG: return active_r.prop_seg;
       ADDR_ACTIVE_PHASE_SEG1: return active_r.phase_seg1;
       ADDR_ACTIVE_PHASE_SEG2: return active_r.phase_seg2;
       ADDR_ACTIVE_SJW: return active_r.sjw;
+      ADDR_ACTIVE_MODE: return active_mode_r.mode;
+      ADDR_ACTIVE_SAM: return active_mode_r.sam;
       default: begin
         if ((addr >= ADDR_SNAPSHOT_FIRST) && (addr <= ADDR_SNAPSHOT_LAST))
           return counter_value(addr);
@@ -284,6 +395,20 @@ module olive_sync_tb_ref_model
 
   function automatic logic in_snapshot(input logic [ADDR_W-1:0] addr);
     return (addr >= ADDR_SNAPSHOT_FIRST) && (addr <= ADDR_SNAPSHOT_LAST);
+  endfunction
+
+  // Registers added with the operating modes, statistics and integrity features
+  function automatic logic is_new_register(input logic [ADDR_W-1:0] addr);
+    return (addr == ADDR_FLAGS2) || (addr == ADDR_IRQ_MASK2) || (addr == ADDR_SHADOW_MODE) ||
+        (addr == ADDR_SHADOW_SAM) || (addr == ADDR_STATUS2) || (addr == ADDR_ACTIVE_MODE) ||
+        (addr == ADDR_ACTIVE_SAM) || (addr == ADDR_CONTROL) ||
+        ((addr >= ADDR_PHASE_ERROR_LATE_MAX_LO) && (addr <= ADDR_SNAPSHOT_LAST));
+  endfunction
+
+  // The locked registers: IRQ_MASK, IRQ_MASK2 and the shadow 0x08..0x0E
+  function automatic logic is_locked_register(input logic [ADDR_W-1:0] addr);
+    return (addr == ADDR_IRQ_MASK) || (addr == ADDR_IRQ_MASK2) ||
+        ((addr >= ADDR_SHADOW_PRESCALER) && (addr <= ADDR_SHADOW_SAM));
   endfunction
 
   function automatic int saturate_inc(input int value, input int limit);
@@ -297,18 +422,27 @@ module olive_sync_tb_ref_model
     bit_last_r = (1 + int'(timing.prop_seg) + int'(timing.phase_seg1) + int'(timing.phase_seg2))
         * prescaler_r - 1;
     sjw_clks_r = int'(timing.sjw) * prescaler_r;
+    sam_first_r = sp_pos_r - 2 * prescaler_r;
+    sam_second_r = sp_pos_r - prescaler_r;
   endtask
 
-  // Commit of the shadow set, as at the end of the bit_end clock that allowed it
+  // Commit of the shadow set, at the end of the bit_end clock that allowed it
   task automatic apply_commit();
-    if (timing_is_legal(shadow_r)) begin
+    if (shadow_valid()) begin
       active_r = shadow_r;
+      active_mode_r = shadow_mode_r;
       load_derived(shadow_r);
       commit_r = 1'b1;
       model_commits++;
+      mode_commits[shadow_mode_r.mode[1:0]]++;
+      if (int'(shadow_r.prescaler) > largest_committed_prescaler) begin
+        largest_committed_prescaler = int'(shadow_r.prescaler);
+      end
+      if (int'(shadow_r.prescaler) > 64) long_quantum_commits++;
     end else begin
       refused_r = 1'b1;
       model_refusals++;
+      if (!mode_cfg_is_legal(shadow_mode_r)) model_mode_refusals++;
     end
     pending_r = 1'b0;
   endtask
@@ -332,6 +466,10 @@ module olive_sync_tb_ref_model
     tx_point_r = 1'b0;
     sample_point_r = 1'b0;
     sampled_bit_r = RECESSIVE;
+    sam_first_taken_r = 1'b0;
+    sam_second_taken_r = 1'b0;
+    sam_first_value_r = RECESSIVE;
+    sam_second_value_r = RECESSIVE;
     synced_r = 1'b0;
     hard_sync_r = 1'b0;
     resync_r = 1'b0;
@@ -344,33 +482,55 @@ module olive_sync_tb_ref_model
     bus_dom_run_r = 0;
     bus_timeout_r = 1'b0;
     bus_timeout_set_r = 1'b0;
+    tx_level_r = RECESSIVE;
     can_tx_r = RECESSIVE;
     tx_enable_r = 1'b0;
     tx_dom_run_r = 0;
     tx_released_r = 1'b0;
     tx_timeout_set_r = 1'b0;
     bit_error_r = 1'b0;
+    loop_armed_r = 1'b0;
+    loop_count_r = 0;
+    loop_valid_r = 1'b0;
+    loop_delay_r = 0;
+    loop_late_r = 1'b0;
     active_r = timing_from_ints(PRESCALER, PROP_SEG, PHASE_SEG1, PHASE_SEG2, SJW);
+    active_mode_r = MODE_CFG_RESET;
     shadow_r = active_r;
+    shadow_mode_r = MODE_CFG_RESET;
+    shadow_parity_r = fields_parity(shadow_r, shadow_mode_r);
     load_derived(active_r);
     pending_r = 1'b0;
     derive_age_r = AGE_MAX;
     commit_r = 1'b0;
     refused_r = 1'b0;
-    commit_open_r = 1'b0;
     flags_r = '0;
     irq_mask_r = '0;
+    flags2_r = '0;
+    irq_mask2_r = '0;
+    lock_r = 1'b0;
+    crc_en_r = 1'b0;
     bit_error_count_r = 0;
     limited_count_r = 0;
     drop_count_r = 0;
     refused_count_r = 0;
     phase_last_r = '0;
     phase_max_r = '0;
+    phase_late_max_r = '0;
+    phase_early_max_r = '0;
+    resync_count_r = 0;
+    hard_sync_count_r = 0;
+    loop_last_r = '0;
+    loop_max_r = '0;
+    locked_count_r = 0;
+    crc_error_count_r = 0;
     irq_r = 1'b0;
     sclk_prev_r = 1'b0;
     cs_prev_r = 1'b1;
     armed_r = 1'b0;
     in_frame_r = 1'b0;
+    frame_crc_r = 1'b0;
+    crc_r = SPI_CRC_INIT;
     frame_bits_r = 0;
     shift_r = '0;
     command_r = '0;
@@ -378,7 +538,7 @@ module olive_sync_tb_ref_model
     wr_addr_r = '0;
     wr_count_r = 0;
     drop_r = 1'b0;
-    frame_tail_r = 1'b0;
+    crc_error_r = 1'b0;
     snapshot_left_r = 0;
     for (int index = 0; index < MAX_FRAME_BYTES; index++) begin
       fetch_left_r[index] = 0;
@@ -386,18 +546,21 @@ module olive_sync_tb_ref_model
     end
   endtask
 
-  // Compares the bytes the master received with the predicted candidates of one read frame
-  task automatic check_read_frame(input int data_bytes);
+  // Compares the bytes the master received with the predicted candidates of one read frame; with
+  // CRC the byte after the data is the CRC over the command and the data bytes as sent
+  task automatic check_read_frame(input int data_bytes, input logic with_crc);
     logic snapshot_used;
     logic image_ok;
     logic any_image_ok;
     logic [BYTE_BITS-1:0] got;
     logic [ADDR_W-1:0] addr;
-    if (pin_bits != data_bytes * BYTE_BITS + BYTE_BITS) begin
+    int frame_bytes;
+    frame_bytes = data_bytes + 1 + (with_crc ? 1 : 0);
+    if (pin_bits != frame_bytes * BYTE_BITS) begin
       report_error($sformatf(
                    "read frame: %0d SCLK rises at the pin, %0d synchronized",
                    pin_bits,
-                   data_bytes * BYTE_BITS + BYTE_BITS
+                   frame_bytes * BYTE_BITS
                    ));
       return;
     end
@@ -412,6 +575,7 @@ module olive_sync_tb_ref_model
       addr = fetch_addr_r[index];
       got  = pin_bytes[index];
       read_checks++;
+      if (is_new_register(addr)) new_register_reads++;
       if (in_snapshot(addr)) begin
         snapshot_used = 1'b1;
       end else begin
@@ -433,6 +597,7 @@ module olive_sync_tb_ref_model
       end
     end
     if (snapshot_used) begin
+      snapshot_reads++;
       any_image_ok = 1'b0;
       for (int slot = 0; slot < FETCH_WINDOW_CLKS; slot++) begin
         image_ok = 1'b1;
@@ -458,47 +623,77 @@ module olive_sync_tb_ref_model
         end
       end
     end
+    if (with_crc) begin
+      logic [7:0] expected_crc;
+      expected_crc = spi_crc_byte(SPI_CRC_INIT, command_r);
+      for (int index = 1; index <= data_bytes; index++) begin
+        expected_crc = spi_crc_byte(expected_crc, pin_bytes[index]);
+      end
+      read_checks++;
+      model_crc_reads++;
+      if (pin_bytes[data_bytes+1] != expected_crc) begin
+        report_error($sformatf(
+                     "CRC read of 0x%02h, LEN %0d: CRC byte expected 0x%02h got 0x%02h",
+                     command_r[ADDR_W-1:0],
+                     data_bytes,
+                     expected_crc,
+                     pin_bytes[data_bytes+1]
+                     ));
+      end
+    end
   endtask
 
   // ---------------------------------------------------------------------------------------------
   // The clock: every flop of the block, from the state of the clock that ends here
   // ---------------------------------------------------------------------------------------------
   always @(posedge i_clk) begin : p_model
-    logic rx_sync, sclk_sync, cs_sync, mosi_sync;
+    logic rx_sync, sclk_sync, cs_sync, mosi_sync, filter_in;
     sync_action_e action;
-    logic eligible, late_edge, sample_now, bit_end, tx_point_now;
+    op_mode_e mode;
+    logic eligible, late_edge, sample_now, bit_end, tx_point_now, sample_value;
     int edge_pos, bit_len, edge_error, shortened;
     int position_nxt;
     segment_e segment_nxt;
     logic sclk_rise, cs_fall, cs_rise;
-    logic frame_ok, applied_write;
-    int frame_bytes;
-    logic busy_sure, busy_open;
-    logic commit_base, ready_sure;
+    logic frame_ok, applied_write, frame_crc_error;
+    int frame_bytes, data_count, read_len;
+    logic busy;
+    logic commit_base, ready;
     logic [BYTE_BITS-1:0] received;
     int byte_index;
-    logic clear_counters;
+    logic clear_counters, lock_set, crc_en_nxt, locked_hit, locked_event;
     logic [FLAG_COUNT-1:0] w1c_mask, events;
+    logic [FLAG2_COUNT-1:0] w1c2_mask, events2;
     logic shadow_written;
     timing_t shadow_nxt;
+    mode_cfg_t shadow_mode_nxt;
+    logic [FIELD_PARITY_W-1:0] shadow_parity_nxt;
     logic [FLAG_COUNT-1:0] irq_mask_nxt;
+    logic [FLAG2_COUNT-1:0] irq_mask2_nxt;
     logic [ADDR_W-1:0] addr;
     // next values of flops written late in the clock
     logic rx_level_nxt, rx_fall_nxt;
     int rx_count_nxt;
-    logic can_tx_nxt, tx_enable_nxt, tx_released_nxt, tx_timeout_set_nxt, bit_error_nxt;
-    int tx_dom_run_nxt;
+    logic tx_level_nxt, can_tx_nxt, tx_enable_nxt, tx_released_nxt, tx_timeout_set_nxt;
+    logic bit_error_nxt;
+    int   tx_dom_run_nxt;
+    logic loop_armed_nxt, loop_valid_nxt, loop_late_nxt;
+    int loop_count_nxt, loop_delay_nxt;
+    logic sam_first_taken_nxt, sam_second_taken_nxt, sam_first_value_nxt, sam_second_value_nxt;
     int recessive_count_nxt;
     logic hs_enable_nxt, bus_idle_nxt;
     int bus_dom_run_nxt;
     logic bus_timeout_nxt, bus_timeout_set_nxt;
-    logic commit_nxt, refused_nxt, pending_nxt, commit_open_nxt, do_commit;
-    logic wr_apply_nxt, drop_nxt, frame_tail_nxt, in_frame_nxt, armed_nxt;
+    logic do_commit;
+    logic wr_apply_nxt, drop_nxt, crc_error_nxt, in_frame_nxt, armed_nxt, frame_crc_nxt;
     int frame_bits_nxt;
-    logic [BYTE_BITS-1:0] shift_nxt, command_nxt;
-    logic [FLAG_COUNT-1:0] flags_nxt;
+    logic [BYTE_BITS-1:0] shift_nxt, command_nxt, crc_nxt;
+    logic [ FLAG_COUNT-1:0] flags_nxt;
+    logic [FLAG2_COUNT-1:0] flags2_nxt;
     int bit_error_count_nxt, limited_count_nxt, drop_count_nxt, refused_count_nxt;
-    logic [PHASE_W-1:0] phase_last_nxt, phase_max_nxt;
+    int resync_count_nxt, hard_sync_count_nxt, locked_count_nxt, crc_error_count_nxt;
+    logic [PHASE_W-1:0] phase_last_nxt, phase_max_nxt, phase_late_max_nxt, phase_early_max_nxt;
+    logic [LOOP_DELAY_W-1:0] loop_last_nxt, loop_max_nxt;
     int magnitude;
 
     clock_count++;
@@ -512,8 +707,10 @@ module olive_sync_tb_ref_model
       sclk_sync = sclk_sync_r;
       cs_sync = cs_sync_r;
       mosi_sync = mosi_sync_r;
+      mode = active_mode();
+      mode_clocks[mode]++;
 
-      // ---- resync: action of this clock ----
+      // ---- resync: action of this clock; the transmitter rule looks at the transmit level ----
       eligible = rx_fall_r && (sampled_bit_r == RECESSIVE) && !synced_r;
       late_edge = (segment_r != SEG_PHASE2);
       edge_pos = position_r;
@@ -524,7 +721,7 @@ module olive_sync_tb_ref_model
         if (hs_enable_r) begin
           action = late_edge ? ACT_RESTART : ACT_NEW_BIT;
         end else if (late_edge) begin
-          if ((edge_pos == 0) || (can_tx_r == DOMINANT)) action = ACT_NONE;
+          if ((edge_pos == 0) || (tx_level_r == DOMINANT)) action = ACT_NONE;
           else if (edge_error <= sjw_clks_r) action = ACT_RESTART;
           else action = ACT_LENGTHEN;
         end else begin
@@ -535,6 +732,32 @@ module olive_sync_tb_ref_model
       sample_now = (position_r == sp_pos_r) && (action == ACT_NONE);
       bit_end = (position_r == bit_last_r) && (action == ACT_NONE);
       tx_point_now = (position_r == 0) || (action == ACT_NEW_BIT);
+
+      // ---- triple sampling: two earlier samples, discarded by any synchronization ----
+      sample_value = rx_level_r;
+      if (sample_now && active_mode_r.sam[0] && sam_first_taken_r && sam_second_taken_r) begin
+        sample_value = (sam_first_value_r & sam_second_value_r) |
+            (sam_first_value_r & rx_level_r) | (sam_second_value_r & rx_level_r);
+        model_sam_clocks++;
+        if (sample_value != rx_level_r) model_sam_overrides++;
+      end
+      sam_first_taken_nxt  = sam_first_taken_r;
+      sam_second_taken_nxt = sam_second_taken_r;
+      sam_first_value_nxt  = sam_first_value_r;
+      sam_second_value_nxt = sam_second_value_r;
+      if ((action != ACT_NONE) || sample_now) begin
+        sam_first_taken_nxt  = 1'b0;
+        sam_second_taken_nxt = 1'b0;
+      end else begin
+        if (position_r == sam_first_r) begin
+          sam_first_taken_nxt = 1'b1;
+          sam_first_value_nxt = rx_level_r;
+        end
+        if (position_r == sam_second_r) begin
+          sam_second_taken_nxt = 1'b1;
+          sam_second_value_nxt = rx_level_r;
+        end
+      end
 
       // ---- segment machine ----
       case (action)
@@ -565,25 +788,27 @@ module olive_sync_tb_ref_model
         end
       endcase
 
-      // ---- receive filter: a new level needs P + 1 consecutive synchronized samples ----
+      // ---- receive filter: a new level needs P + 1 consecutive samples of its input, the
+      // synchronized pin or, in internal loopback, the transmit level ----
+      filter_in = (mode == MODE_LOOPBACK_INTERNAL) ? tx_level_r : rx_sync;
       rx_level_nxt = rx_level_r;
-      rx_fall_nxt  = 1'b0;
+      rx_fall_nxt = 1'b0;
       rx_count_nxt = 0;
-      if (rx_sync != rx_level_r) begin
+      if (filter_in != rx_level_r) begin
         if (rx_count_r >= prescaler_r) begin
-          rx_level_nxt = rx_sync;
-          rx_fall_nxt  = (rx_sync == DOMINANT);
+          rx_level_nxt = filter_in;
+          rx_fall_nxt  = (filter_in == DOMINANT);
         end else begin
           rx_count_nxt = rx_count_r + 1;
         end
       end
 
-      // ---- bus monitor ----
+      // ---- bus monitor: counts the sample value ----
       recessive_count_nxt = recessive_count_r;
       hs_enable_nxt = hs_enable_r;
       bus_idle_nxt = bus_idle_r;
       if (sample_now) begin
-        recessive_count_nxt = (rx_level_r == RECESSIVE) ?
+        recessive_count_nxt = (sample_value == RECESSIVE) ?
             saturate_inc(recessive_count_r, BUS_IDLE_SAT) : 0;
         hs_enable_nxt = (recessive_count_nxt >= HS_ENABLE_BITS);
         bus_idle_nxt = (recessive_count_nxt >= BUS_IDLE_BITS);
@@ -598,25 +823,50 @@ module olive_sync_tb_ref_model
         bus_timeout_nxt = 1'b0;
       end
 
-      // ---- transmit control ----
-      bit_error_nxt = sample_now && tx_enable_r && (can_tx_r != rx_level_r);
-      can_tx_nxt = can_tx_r;
+      // ---- transmit control: transmit level, holds of the modes, pin flop ----
+      bit_error_nxt = sample_now && tx_enable_r && (mode != MODE_LISTEN_ONLY) &&
+          (tx_level_r != sample_value);
+      tx_level_nxt = tx_level_r;
       tx_enable_nxt = tx_point_r ? i_tx_enable : tx_enable_r;
       tx_released_nxt = tx_released_r;
       tx_timeout_set_nxt = 1'b0;
-      if ((can_tx_r == DOMINANT) && (tx_dom_run_r == DOM_TIMEOUT_CLKS)) begin
-        can_tx_nxt = RECESSIVE;
+      if ((tx_level_r == DOMINANT) && (tx_dom_run_r == DOM_TIMEOUT_CLKS)) begin
+        tx_level_nxt = RECESSIVE;
         tx_released_nxt = 1'b1;
         tx_timeout_set_nxt = 1'b1;
       end else if (tx_point_r) begin
         if (tx_released_r) begin
-          can_tx_nxt = RECESSIVE;
+          tx_level_nxt = RECESSIVE;
           if (i_tx_bit == RECESSIVE) tx_released_nxt = 1'b0;
         end else begin
-          can_tx_nxt = i_tx_bit;
+          tx_level_nxt = i_tx_bit;
         end
       end
-      tx_dom_run_nxt = (can_tx_r == DOMINANT) ? tx_dom_run_r + 1 : 0;
+      if (mode == MODE_LISTEN_ONLY) tx_level_nxt = RECESSIVE;
+      can_tx_nxt = ((mode == MODE_LISTEN_ONLY) || (mode == MODE_LOOPBACK_INTERNAL)) ? RECESSIVE :
+          tx_level_nxt;
+      tx_dom_run_nxt = (tx_level_r == DOMINANT) ? tx_dom_run_r + 1 : 0;
+
+      // ---- loop-delay measurement: from the pin going dominant to the first filtered fall ----
+      loop_armed_nxt = loop_armed_r;
+      loop_count_nxt = (loop_count_r >= COUNT16_MAX) ? COUNT16_MAX : loop_count_r + 1;
+      loop_valid_nxt = 1'b0;
+      loop_late_nxt = 1'b0;
+      loop_delay_nxt = loop_delay_r;
+      if (loop_armed_r && rx_fall_r) begin
+        loop_armed_nxt = 1'b0;
+        if (loop_count_r >= prescaler_r + LOOP_DELAY_FIXED_CLKS) begin
+          loop_valid_nxt = 1'b1;
+          loop_delay_nxt = loop_count_r - prescaler_r - LOOP_DELAY_FIXED_CLKS;
+          loop_late_nxt  = (segment_r == SEG_PHASE1) || (segment_r == SEG_PHASE2);
+        end
+      end else if (loop_armed_r && sample_now) begin
+        loop_armed_nxt = 1'b0;
+      end
+      if ((can_tx_r == RECESSIVE) && (can_tx_nxt == DOMINANT)) begin
+        loop_armed_nxt = 1'b1;
+        loop_count_nxt = 0;
+      end
 
       // ---- SPI slave ----
       sclk_rise = sclk_sync && !sclk_prev_r;
@@ -624,22 +874,30 @@ module olive_sync_tb_ref_model
       cs_rise = cs_sync && !cs_prev_r;
       armed_nxt = armed_r || (cs_sync && sync_real2_r);
       in_frame_nxt = in_frame_r;
+      frame_crc_nxt = frame_crc_r;
+      crc_nxt = crc_r;
       frame_bits_nxt = frame_bits_r;
       shift_nxt = shift_r;
       command_nxt = command_r;
       wr_apply_nxt = 1'b0;
       drop_nxt = 1'b0;
-      frame_tail_nxt = 1'b0;
+      crc_error_nxt = 1'b0;
       frame_ok = 1'b0;
+      frame_crc_error = 1'b0;
       applied_write = 1'b0;
       frame_bytes = frame_bits_r / BYTE_BITS;
+      read_len = int'(staged_r[0]);
       if (cs_fall && armed_r) begin
-        in_frame_nxt   = 1'b1;
+        in_frame_nxt = 1'b1;
         frame_bits_nxt = 0;
+        // the frame format is taken at the frame start
+        frame_crc_nxt = crc_en_r;
+        crc_nxt = SPI_CRC_INIT;
       end
       if (in_frame_r && !cs_sync && sclk_rise) begin
         frame_bits_nxt = frame_bits_r + 1;
         shift_nxt = {shift_r[BYTE_BITS-2:0], mosi_sync};
+        crc_nxt = spi_crc_bit(crc_r, mosi_sync);
         if ((frame_bits_nxt % BYTE_BITS) == 0) begin
           received   = shift_nxt;
           byte_index = frame_bits_nxt / BYTE_BITS - 1;
@@ -652,7 +910,10 @@ module olive_sync_tb_ref_model
             end
           end else if (byte_index < MAX_FRAME_BYTES) begin
             staged_r[byte_index-1] = received;
-            if (!command_r[CMD_WRITE_BIT] && (byte_index + 1 < MAX_FRAME_BYTES)) begin
+            if (byte_index == 1) read_len = int'(received);
+            // with CRC the byte after data byte j - 1 is D(j) only while j < LEN
+            if (!command_r[CMD_WRITE_BIT] && (byte_index + 1 < MAX_FRAME_BYTES) &&
+                (!frame_crc_r || (byte_index < read_len))) begin
               fetch_addr_r[byte_index+1] = (command_r[ADDR_W-1:0] + ADDR_W'(byte_index)) &
                   ADDR_MASK;
               fetch_left_r[byte_index+1] = FETCH_WINDOW_CLKS;
@@ -662,69 +923,118 @@ module olive_sync_tb_ref_model
       end
       if (in_frame_r && cs_rise) begin
         in_frame_nxt = 1'b0;
-        frame_ok = ((frame_bits_r % BYTE_BITS) == 0) && (frame_bytes >= 2) &&
-            (frame_bytes - 1 <= SPI_MAX_BYTES);
-        if (!frame_ok) begin
+        if (frame_crc_r) model_crc_frames++;
+        if (!(((frame_bits_r % BYTE_BITS) == 0) && (frame_bytes >= 2))) begin
+          frame_ok = 1'b0;
+        end else if (!frame_crc_r) begin
+          frame_ok = (frame_bytes - 1 <= SPI_MAX_BYTES);
+        end else if (command_r[CMD_WRITE_BIT]) begin
+          if (crc_r != 8'h00) frame_crc_error = 1'b1;
+          data_count = frame_bytes - 2;
+          frame_ok   = (crc_r == 8'h00) && (data_count >= 1) && (data_count <= SPI_MAX_BYTES);
+        end else begin
+          frame_ok = (read_len >= 1) && (read_len <= SPI_MAX_BYTES) &&
+              (frame_bytes - 1 == read_len + 1);
+        end
+        if (frame_crc_error) begin
+          crc_error_nxt = 1'b1;
+          model_crc_errors++;
+        end else if (!frame_ok) begin
           drop_nxt = 1'b1;
-          frame_tail_nxt = 1'b1;
           model_drops++;
+          if (frame_crc_r) model_crc_drops++;
         end else if (command_r[CMD_WRITE_BIT]) begin
           applied_write = 1'b1;
           wr_apply_nxt  = 1'b1;
           model_writes++;
+          if (frame_crc_r) model_crc_writes++;
           wr_addr_r  = command_r[ADDR_W-1:0];
-          wr_count_r = frame_bytes - 1;
+          wr_count_r = frame_crc_r ? frame_bytes - 2 : frame_bytes - 1;
           for (int index = 0; index < WR_BYTES; index++) wr_data_r[index] = staged_r[index];
         end else begin
-          frame_tail_nxt = 1'b1;
           model_reads++;
-          check_read_frame(frame_bytes - 1);
+          check_read_frame(frame_crc_r ? read_len : frame_bytes - 1, frame_crc_r);
         end
       end
-      // busy: sure from the synchronized CS_n fall of a frame through its write apply; the end of
-      // a read, dropped or ignored frame is left open by the specification
-      busy_sure = (!cs_sync && (in_frame_r || (cs_fall && armed_r))) ||
-          (cs_rise && in_frame_r && applied_write) || wr_apply_r;
-      busy_open = (!cs_sync && !in_frame_r && !(cs_fall && armed_r)) ||
-          (cs_rise && !(in_frame_r && applied_write)) || frame_tail_r;
+      // busy: from the synchronized CS_n fall of a tracked frame through the clock its rise is
+      // seen, and for an applied write through the apply clock
+      busy = (cs_fall && armed_r) || in_frame_r || wr_apply_r;
 
-      // ---- register file ----
+      // ---- register file; locked registers are judged by the lock in force before the frame
       clear_counters = 1'b0;
+      lock_set = 1'b0;
+      crc_en_nxt = crc_en_r;
+      locked_hit = 1'b0;
       w1c_mask = '0;
+      w1c2_mask = '0;
       shadow_written = 1'b0;
       shadow_nxt = shadow_r;
+      shadow_mode_nxt = shadow_mode_r;
+      shadow_parity_nxt = shadow_parity_r;
       irq_mask_nxt = irq_mask_r;
+      irq_mask2_nxt = irq_mask2_r;
       if (wr_apply_r) begin
         for (int index = 0; index < wr_count_r; index++) begin
-          addr = (wr_addr_r + ADDR_W'(index)) & ADDR_MASK;
-          case (addr)
-            ADDR_CONTROL: if (wr_data_r[index][CONTROL_CLEAR_COUNTERS]) clear_counters = 1'b1;
-            ADDR_FLAGS: w1c_mask = w1c_mask | wr_data_r[index][FLAG_COUNT-1:0];
-            ADDR_IRQ_MASK: irq_mask_nxt = wr_data_r[index][FLAG_COUNT-1:0];
-            ADDR_SHADOW_PRESCALER: begin
-              shadow_nxt.prescaler = wr_data_r[index];
-              shadow_written = 1'b1;
-            end
-            ADDR_SHADOW_PROP_SEG: begin
-              shadow_nxt.prop_seg = wr_data_r[index];
-              shadow_written = 1'b1;
-            end
-            ADDR_SHADOW_PHASE_SEG1: begin
-              shadow_nxt.phase_seg1 = wr_data_r[index];
-              shadow_written = 1'b1;
-            end
-            ADDR_SHADOW_PHASE_SEG2: begin
-              shadow_nxt.phase_seg2 = wr_data_r[index];
-              shadow_written = 1'b1;
-            end
-            ADDR_SHADOW_SJW: begin
-              shadow_nxt.sjw = wr_data_r[index];
-              shadow_written = 1'b1;
-            end
-            default: ;
-          endcase
+          logic [7:0] value;
+          addr  = (wr_addr_r + ADDR_W'(index)) & ADDR_MASK;
+          value = wr_data_r[index];
+          if (lock_r && is_locked_register(addr)) begin
+            locked_hit = 1'b1;
+          end else begin
+            case (addr)
+              ADDR_CONTROL: begin
+                if (value[CONTROL_CLEAR_COUNTERS]) clear_counters = 1'b1;
+                if (value[CONTROL_LOCK]) lock_set = 1'b1;
+                crc_en_nxt = value[CONTROL_SPI_CRC_EN];
+              end
+              ADDR_FLAGS: w1c_mask = w1c_mask | value[FLAG_COUNT-1:0];
+              ADDR_IRQ_MASK: irq_mask_nxt = value[FLAG_COUNT-1:0];
+              ADDR_FLAGS2: w1c2_mask = w1c2_mask | value[FLAG2_COUNT-1:0];
+              ADDR_IRQ_MASK2: irq_mask2_nxt = value[FLAG2_COUNT-1:0];
+              ADDR_SHADOW_PRESCALER: begin
+                shadow_nxt.prescaler = value;
+                shadow_parity_nxt[PARITY_PRESCALER] = field_parity(value);
+                shadow_written = 1'b1;
+              end
+              ADDR_SHADOW_PROP_SEG: begin
+                shadow_nxt.prop_seg = value;
+                shadow_parity_nxt[PARITY_PROP_SEG] = field_parity(value);
+                shadow_written = 1'b1;
+              end
+              ADDR_SHADOW_PHASE_SEG1: begin
+                shadow_nxt.phase_seg1 = value;
+                shadow_parity_nxt[PARITY_PHASE_SEG1] = field_parity(value);
+                shadow_written = 1'b1;
+              end
+              ADDR_SHADOW_PHASE_SEG2: begin
+                shadow_nxt.phase_seg2 = value;
+                shadow_parity_nxt[PARITY_PHASE_SEG2] = field_parity(value);
+                shadow_written = 1'b1;
+              end
+              ADDR_SHADOW_SJW: begin
+                shadow_nxt.sjw = value;
+                shadow_parity_nxt[PARITY_SJW] = field_parity(value);
+                shadow_written = 1'b1;
+              end
+              ADDR_SHADOW_MODE: begin
+                shadow_mode_nxt.mode = value;
+                shadow_parity_nxt[PARITY_MODE] = field_parity(value);
+                shadow_written = 1'b1;
+              end
+              ADDR_SHADOW_SAM: begin
+                shadow_mode_nxt.sam = value;
+                shadow_parity_nxt[PARITY_SAM] = field_parity(value);
+                shadow_written = 1'b1;
+              end
+              default: ;
+            endcase
+          end
         end
       end
+      locked_event = locked_hit;
+      if (locked_event) model_locked_writes++;
+      if (lock_set && !lock_r) model_lock_sets++;
+      if (clear_counters) model_clears++;
       events = '0;
       events[FLAG_BIT_ERROR] = bit_error_r;
       events[FLAG_BUS_DOM_TIMEOUT] = bus_timeout_set_r;
@@ -734,8 +1044,16 @@ module olive_sync_tb_ref_model
       events[FLAG_SPI_DROPPED] = drop_r;
       events[FLAG_RESYNC_LIMITED] = limited_r;
       flags_nxt = (flags_r & ~w1c_mask) | events;
-      if ((w1c_mask & events) != '0) w1c_with_event++;
-      if (clear_counters && (bit_error_r || limited_r || drop_r || refused_r || phase_valid_r)) begin
+      events2 = '0;
+      events2[FLAG2_LOOP_DELAY_LATE] = loop_late_r;
+      events2[FLAG2_LOCKED_WRITE] = locked_event;
+      events2[FLAG2_CONFIG_FAULT] = 1'b0;
+      events2[FLAG2_SPI_CRC_ERROR] = crc_error_r;
+      flags2_nxt = (flags2_r & ~w1c2_mask) | events2;
+      if (((w1c_mask & events) != '0) || ((w1c2_mask & events2) != '0)) w1c_with_event++;
+      if (clear_counters && (bit_error_r || limited_r || drop_r || refused_r || phase_valid_r ||
+                             hard_sync_r || resync_r || loop_valid_r || locked_event ||
+                             crc_error_r)) begin
         clear_with_event++;
       end
       bit_error_count_nxt = bit_error_r ? saturate_inc(bit_error_count_r, COUNT16_MAX) :
@@ -743,12 +1061,32 @@ module olive_sync_tb_ref_model
       limited_count_nxt = limited_r ? saturate_inc(limited_count_r, COUNT16_MAX) : limited_count_r;
       drop_count_nxt = drop_r ? saturate_inc(drop_count_r, COUNT8_MAX) : drop_count_r;
       refused_count_nxt = refused_r ? saturate_inc(refused_count_r, COUNT8_MAX) : refused_count_r;
+      resync_count_nxt = resync_r ? saturate_inc(resync_count_r, COUNT16_MAX) : resync_count_r;
+      hard_sync_count_nxt = hard_sync_r ? saturate_inc(hard_sync_count_r, COUNT16_MAX) :
+          hard_sync_count_r;
+      locked_count_nxt = locked_event ? saturate_inc(locked_count_r, COUNT8_MAX) : locked_count_r;
+      crc_error_count_nxt = crc_error_r ? saturate_inc(crc_error_count_r, COUNT8_MAX) :
+          crc_error_count_r;
       phase_last_nxt = phase_last_r;
       phase_max_nxt = phase_max_r;
+      phase_late_max_nxt = phase_late_max_r;
+      phase_early_max_nxt = phase_early_max_r;
       if (phase_valid_r) begin
         phase_last_nxt = PHASE_W'(phase_error_r);
         magnitude = (phase_error_r < 0) ? -phase_error_r : phase_error_r;
         if (magnitude > int'(phase_max_r)) phase_max_nxt = PHASE_W'(magnitude);
+        if ((phase_error_r >= 0) && (phase_error_r > int'($signed(phase_late_max_r)))) begin
+          phase_late_max_nxt = PHASE_W'(phase_error_r);
+        end
+        if ((phase_error_r < 0) && (phase_error_r < int'($signed(phase_early_max_r)))) begin
+          phase_early_max_nxt = PHASE_W'(phase_error_r);
+        end
+      end
+      loop_last_nxt = loop_last_r;
+      loop_max_nxt  = loop_max_r;
+      if (loop_valid_r) begin
+        loop_last_nxt = LOOP_DELAY_W'(loop_delay_r);
+        if (loop_delay_r > int'(loop_max_r)) loop_max_nxt = LOOP_DELAY_W'(loop_delay_r);
       end
       if (clear_counters) begin
         bit_error_count_nxt = 0;
@@ -757,28 +1095,26 @@ module olive_sync_tb_ref_model
         refused_count_nxt = 0;
         phase_last_nxt = '0;
         phase_max_nxt = '0;
+        phase_late_max_nxt = '0;
+        phase_early_max_nxt = '0;
+        resync_count_nxt = 0;
+        hard_sync_count_nxt = 0;
+        loop_last_nxt = '0;
+        loop_max_nxt = '0;
+        locked_count_nxt = 0;
+        crc_error_count_nxt = 0;
       end
 
-      // ---- configuration commit ----
-      commit_nxt = 1'b0;
-      refused_nxt = 1'b0;
-      pending_nxt = pending_r;
-      commit_open_nxt = 1'b0;
+      // ---- configuration commit: every condition of the clock, readiness exact ----
       do_commit = 1'b0;
+      ready = (derive_age_r >= DERIVE_READY_CLKS);
       commit_base = pending_r && bit_end && bus_idle_r && (rx_count_r == 0) &&
-          (rx_level_r == RECESSIVE) && !busy_sure;
-      ready_sure = (derive_age_r > DERIVE_MAX_CLKS);
-      if (commit_base) begin
-        if (busy_open || !ready_sure) begin
-          commit_open_nxt = 1'b1;
-          open_commit_clocks++;
-          open_busy_r = busy_open;
-          open_age_r  = derive_age_r;
-          if (busy_open) open_by_busy++;
-          if (!ready_sure) open_by_derive++;
-        end else begin
-          do_commit = 1'b1;
-        end
+          (rx_level_r == RECESSIVE);
+      if (commit_base && !busy && !ready) ready_blocked_clocks++;
+      if (commit_base && busy) busy_blocked_clocks++;
+      if (commit_base && !busy && ready) begin
+        do_commit = 1'b1;
+        if (derive_age_r < DERIVE_READY_CLKS + bit_len) ready_edge_commits++;
       end
 
       // Read candidates of this clock (fetches opened in this clock included), before any update
@@ -809,11 +1145,15 @@ module olive_sync_tb_ref_model
       sync_real2_r = sync_real1_r;
       sync_real1_r = 1'b1;
 
-      // The sampled bit is rx_level of the sample clock, so it is taken before the filter moves
-      if (sample_now) sampled_bit_r = rx_level_r;
+      // The sampled bit is the sample value of the sample clock, taken before the filter moves
+      if (sample_now) sampled_bit_r = sample_value;
       rx_level_r = rx_level_nxt;
       rx_fall_r = rx_fall_nxt;
       rx_count_r = rx_count_nxt;
+      sam_first_taken_r = sam_first_taken_nxt;
+      sam_second_taken_r = sam_second_taken_nxt;
+      sam_first_value_r = sam_first_value_nxt;
+      sam_second_value_r = sam_second_value_nxt;
 
       tx_point_r = tx_point_now;
       sample_point_r = sample_now;
@@ -840,31 +1180,51 @@ module olive_sync_tb_ref_model
 
       bit_error_r = bit_error_nxt;
       if (bit_error_nxt) model_bit_errors++;
+      tx_level_r = tx_level_nxt;
       can_tx_r = can_tx_nxt;
       tx_enable_r = tx_enable_nxt;
       tx_released_r = tx_released_nxt;
       tx_timeout_set_r = tx_timeout_set_nxt;
       if (tx_timeout_set_nxt) model_tx_timeouts++;
       tx_dom_run_r = tx_dom_run_nxt;
+      loop_armed_r = loop_armed_nxt;
+      loop_count_r = loop_count_nxt;
+      loop_valid_r = loop_valid_nxt;
+      loop_delay_r = loop_delay_nxt;
+      loop_late_r  = loop_late_nxt;
+      if (loop_valid_nxt) model_loop_records++;
+      if (loop_late_nxt) model_loop_late++;
 
-      // o_irq is a flop loaded with the flags and mask it registers in the same clock, so it
+      // o_irq is a flop loaded with the flags and masks it registers in the same clock, so it
       // rises with the flag and always equals "any flag set whose mask bit is set"
-      irq_r = |(flags_nxt & irq_mask_nxt);
+      irq_r = |(flags_nxt & irq_mask_nxt) || |(flags2_nxt & irq_mask2_nxt);
       flags_r = flags_nxt;
       irq_mask_r = irq_mask_nxt;
+      flags2_r = flags2_nxt;
+      irq_mask2_r = irq_mask2_nxt;
+      lock_r = lock_r || lock_set;
+      crc_en_r = crc_en_nxt;
       bit_error_count_r = bit_error_count_nxt;
       limited_count_r = limited_count_nxt;
       drop_count_r = drop_count_nxt;
       refused_count_r = refused_count_nxt;
+      resync_count_r = resync_count_nxt;
+      hard_sync_count_r = hard_sync_count_nxt;
+      locked_count_r = locked_count_nxt;
+      crc_error_count_r = crc_error_count_nxt;
       phase_last_r = phase_last_nxt;
       phase_max_r = phase_max_nxt;
+      phase_late_max_r = phase_late_max_nxt;
+      phase_early_max_r = phase_early_max_nxt;
+      loop_last_r = loop_last_nxt;
+      loop_max_r = loop_max_nxt;
 
-      commit_r = commit_nxt;
-      refused_r = refused_nxt;
-      pending_r = pending_nxt;
-      commit_open_r = commit_open_nxt;
+      commit_r = 1'b0;
+      refused_r = 1'b0;
       if (do_commit) apply_commit();
       shadow_r = shadow_nxt;
+      shadow_mode_r = shadow_mode_nxt;
+      shadow_parity_r = shadow_parity_nxt;
       if (shadow_written) begin
         pending_r = 1'b1;
         derive_age_r = 1;
@@ -876,12 +1236,14 @@ module olive_sync_tb_ref_model
       cs_prev_r = cs_sync;
       armed_r = armed_nxt;
       in_frame_r = in_frame_nxt;
+      frame_crc_r = frame_crc_nxt;
+      crc_r = crc_nxt;
       frame_bits_r = frame_bits_nxt;
       shift_r = shift_nxt;
       command_r = command_nxt;
       wr_apply_r = wr_apply_nxt;
       drop_r = drop_nxt;
-      frame_tail_r = frame_tail_nxt;
+      crc_error_r = crc_error_nxt;
     end
   end
 
@@ -913,23 +1275,6 @@ module olive_sync_tb_ref_model
 
   always @(negedge i_clk) begin
     if (seen_reset) begin
-      // A commit the specification allows in this clock or later: the DUT's strobe settles it
-      if (commit_open_r) begin
-        commit_open_r = 1'b0;
-        if (i_dut_commit || i_dut_refused) begin
-          apply_commit();
-          resolved_commits++;
-        end
-        if (open_commit_clocks <= MAX_PRINTED_NOTES) begin
-          string reason;
-          string outcome;
-          reason  = open_busy_r ? "end of an SPI frame" : "multiplier latency";
-          outcome = (i_dut_commit || i_dut_refused) ? "DUT commits" : "DUT waits";
-          $display(
-              "NOTE t=%0t ns model: commit clock left open (%s, %0d clocks after the shadow write): %s",
-              $realtime, reason, open_age_r, outcome);
-        end
-      end
       pin_checks++;
       compare_pin("o_tx_point", tx_point_r, i_dut_tx_point);
       compare_pin("o_sample_point", sample_point_r, i_dut_sample_point);
@@ -941,8 +1286,9 @@ module olive_sync_tb_ref_model
       compare_pin("o_hs_enabled", hs_enable_r, i_dut_hs_enabled);
       compare_pin("o_can_tx", can_tx_r, i_dut_can_tx);
       compare_pin("o_irq", irq_r, i_dut_irq);
-      compare_pin("commit strobe", commit_r, i_dut_commit);
-      compare_pin("refused strobe", refused_r, i_dut_refused);
+      if (i_dut_mode !== active_mode_r.mode[1:0]) begin
+        report_error($sformatf("o_mode expected %0d got %0d", active_mode_r.mode[1:0], i_dut_mode));
+      end
       // The output enable follows the synchronized CS_n, with at most one more flop of lag
       if ((cs_sync_r == cs_prev_r) && (i_dut_spi_miso_oe !== !cs_sync_r)) begin
         report_error($sformatf("o_spi_miso_oe expected %b got %b", !cs_sync_r, i_dut_spi_miso_oe));
@@ -963,7 +1309,8 @@ module olive_sync_tb_ref_model
                 i_dut_resync,
                 i_dut_bus_idle,
                 i_dut_hs_enabled,
-                i_dut_irq
+                i_dut_irq,
+                i_dut_mode
               }
           )) begin
         report_error("an output is unknown");
@@ -978,6 +1325,8 @@ module olive_sync_tb_ref_model
       else $error("model: position %0d beyond the bit end %0d", position_r, bit_last_r);
       assert (!(tx_point_r && sample_point_r))
       else $error("model: transmit and sample point in one clock");
+      assert (!((active_mode() == MODE_LISTEN_ONLY) && (tx_level_r == DOMINANT)))
+      else $error("model: transmit level dominant in listen-only");
     end
   end
 

@@ -1,6 +1,7 @@
 // Directed corner cases of olive_sync_top, every clock checked against the reference model:
 // SJW limits, edges in PHASE_SEG2, hard sync in intermission, configuration commit, glitches,
-// dominant timeouts, refused configurations, bad SPI frames, reset in operation, initial state.
+// dominant timeouts, refused configurations, bad SPI frames, reset in operation, initial state,
+// a mode change mid-frame, listen-only, internal loopback, triple sampling, CRC frames, the lock.
 `timescale 1ns / 1ps
 module tb_top_corners;
   import olive_sync_pkg::*;
@@ -49,7 +50,8 @@ module tb_top_corners;
   logic bus_idle;
   logic hs_enabled;
   logic irq;
-  int   loop_delay_ns;
+  logic [1:0] mode;
+  int loop_delay_ns;
 
   initial begin
     // rising edges at 12.5 ns + k x 25 ns, half a nanosecond away from every stimulus edge
@@ -87,7 +89,8 @@ module tb_top_corners;
       .o_resync      (resync),
       .o_bus_idle    (bus_idle),
       .o_hs_enabled  (hs_enabled),
-      .o_irq         (irq)
+      .o_irq         (irq),
+      .o_mode        (mode)
   );
 
   olive_sync_tb_ref_model #(
@@ -113,8 +116,7 @@ module tb_top_corners;
       .i_dut_bus_idle    (bus_idle),
       .i_dut_hs_enabled  (hs_enabled),
       .i_dut_irq         (irq),
-      .i_dut_commit      (u_dut.cfg_commit),
-      .i_dut_refused     (u_dut.cfg_refused)
+      .i_dut_mode        (mode)
   );
 
   olive_sync_tb_spi_master u_spi (
@@ -145,6 +147,15 @@ module tb_top_corners;
   longint tx_fall_cycles[$];
   bit bus_idle_last;
   bit can_tx_last;
+  longint mode_cycles[$];
+  logic [1:0] mode_values[$];
+  logic [1:0] mode_last;
+  int unsigned can_tx_dominant_clocks;
+  int unsigned mode_scenarios;
+  int unsigned sam_cases;
+  int unsigned crc_scenarios;
+  int unsigned lock_scenarios;
+  int unsigned ready_cases;
   bit irq_last;
   bit node_bits[$];
   bit node_idle_bit;
@@ -167,6 +178,12 @@ module tb_top_corners;
     if (bus_idle && !bus_idle_last) idle_rise_cycles.push_back(cycle);
     if (irq && !irq_last) irq_rise_cycles.push_back(cycle);
     if (!can_tx && can_tx_last) tx_fall_cycles.push_back(cycle);
+    if (can_tx == DOMINANT) can_tx_dominant_clocks++;
+    if (rst_n && (mode !== mode_last)) begin
+      mode_cycles.push_back(cycle);
+      mode_values.push_back(mode);
+    end
+    mode_last = mode;
     bus_idle_last = bus_idle;
     irq_last = irq;
     can_tx_last = can_tx;
@@ -194,6 +211,9 @@ module tb_top_corners;
     idle_rise_cycles.delete();
     irq_rise_cycles.delete();
     tx_fall_cycles.delete();
+    mode_cycles.delete();
+    mode_values.delete();
+    can_tx_dominant_clocks = 0;
   endtask
 
   task automatic node_set_idle(input bit level, input bit enable);
@@ -1397,6 +1417,534 @@ module tb_top_corners;
   endtask
 
   // ---------------------------------------------------------------------------------------------
+  // Operating modes, triple sampling, CRC frames and the configuration lock
+  // ---------------------------------------------------------------------------------------------
+  task automatic wait_node_done();
+    int waited;
+    waited = 0;
+    while ((node_bits.size() > 0) && (waited < 400000)) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(node_bits.size() == 0, "the node's bits were all presented");
+  endtask
+
+  // The commit waits for the derived values: with the shadow write applied in clock w (the clock
+  // after the synchronized CS_n rise), it lands on the first bit end from clock w + 11 on. CS_n
+  // rises on a falling clock edge here, so the next rising edge is the first that samples it.
+  task automatic scenario_ready_exact();
+    longint cs_high_cycle;
+    longint ready_cycle;
+    longint commit_cycle;
+    int new_n;
+    int old_n;
+    int at_ready;
+    int one_bit_after;
+    begin_scenario("derived values ready from clock w + 11: commit at the first bit end after");
+    configure(1, 1, 1, 2, 1);
+    spi_write(ADDR_IRQ_MASK, 1, 64'h10);
+    at_ready = 0;
+    one_bit_after = 0;
+    for (int phase = 0; phase < 14; phase++) begin
+      clear_flags();
+      wait_clocks(30);
+      check(!irq, "no IRQ before the write");
+      clear_logs();
+      @(negedge clk);
+      while (!tx_point) @(negedge clk);
+      wait_clocks(phase);
+      fork
+        if (phase % 2 == 0) write_shadow(1, 1, 2, 2, 1);
+        else write_shadow(1, 1, 1, 2, 1);
+        begin
+          @(posedge spi_cs_n);
+          @(posedge clk);
+          #1;
+          cs_high_cycle = cycle;
+        end
+      join
+      wait_clocks(40);
+      new_n = (phase % 2 == 0) ? 6 : 5;
+      old_n = (phase % 2 == 0) ? 5 : 6;
+      // cs_high_cycle is the clock after the first sampling edge: the synchronized rise is seen
+      // one clock later and the write applied one clock after that
+      ready_cycle = cs_high_cycle + 2 + 11;
+      commit_cycle = -1;
+      foreach (tx_cycles[index]) begin
+        if ((commit_cycle < 0) && (tx_cycles[index] - 2 >= ready_cycle)) begin
+          commit_cycle = tx_cycles[index] - 2;
+        end
+      end
+      check(irq_rise_cycles.size() == 1 && irq_rise_cycles[0] == commit_cycle + 2, $sformatf(
+            "phase %0d: o_irq on CONFIG_COMMITTED %0d clocks after the write clock, expected %0d",
+            phase,
+            irq_rise_cycles.size() ? irq_rise_cycles[0] - (cs_high_cycle + 2) : -1,
+            commit_cycle + 2 - (cs_high_cycle + 2)
+            ));
+      check(count_cycles_in(tx_cycles, commit_cycle + 2 + new_n, commit_cycle + 2 + new_n) == 1,
+            $sformatf("phase %0d: the new bit length follows the commit", phase));
+      // a readiness one clock later moves the first case, one clock earlier the second
+      if (commit_cycle == ready_cycle) at_ready++;
+      if (commit_cycle == ready_cycle + old_n - 1) one_bit_after++;
+      ready_cases++;
+    end
+    check(at_ready > 0, "a bit end in the clock the derived values become ready");
+    check(one_bit_after > 0, "a bit end in the clock before they become ready");
+    spi_write(ADDR_IRQ_MASK, 1, 64'h00);
+    clear_flags();
+    configure(DEFAULT_PRESCALER, DEFAULT_PROP_SEG, DEFAULT_PHASE_SEG1, DEFAULT_PHASE_SEG2,
+              DEFAULT_SJW);
+    end_scenario();
+  endtask
+
+  // Writes mode and SAM at an idle bus, waits for the commit and checks the mode registers
+  task automatic configure_mode(input op_mode_e new_mode, input bit sam);
+    bit done;
+    logic [7:0] expected;
+    wait_bus_idle();
+    spi_write(ADDR_SHADOW_MODE, 2, {48'h0, 7'h0, sam, 6'h0, new_mode});
+    wait_not_pending(done);
+    check(done, "mode and SAM commit at an idle bus");
+    expect_reg(ADDR_ACTIVE_MODE, 8'(new_mode), 8'hFF, "ACTIVE_MODE after the commit");
+    expect_reg(ADDR_ACTIVE_SAM, 8'(sam), 8'hFF, "ACTIVE_SAM after the commit");
+    expected = '0;
+    expected[STATUS2_MODE_LSB+:2] = new_mode;
+    expected[STATUS2_SAM] = sam;
+    expect_reg(ADDR_STATUS2, expected, 8'hFF, "STATUS2 after the commit");
+    check(mode == new_mode, $sformatf("o_mode %0d after the commit, expected %0d", mode, new_mode));
+  endtask
+
+  task automatic scenario_mode_mid_frame();
+    bit frame[$];
+    logic [7:0] status;
+    longint idle_cycle;
+    longint commit_cycle;
+    longint frame_start;
+    begin_scenario("mode write mid-frame: in force only after the frame and 11 idle bits");
+    clear_flags();
+    wait_bus_idle();
+    // past the clock of the idle rise, so that the log holds only the rise after the frame
+    wait_clocks(2);
+    clear_logs();
+    frame.delete();
+    u_remote.append_frame(frame, 90, 3);
+    frame_start = cycle;
+    fork
+      u_remote.drive_bits(frame, 3.0);
+      begin
+        wait_clocks(30 * cur_n);
+        spi_write(ADDR_SHADOW_MODE, 1, 64'(MODE_LISTEN_ONLY));
+        read_reg(ADDR_STATUS, status);
+        check((status & (BIT_PENDING | BIT_VALID)) == (BIT_PENDING | BIT_VALID), $sformatf(
+              "STATUS pending and valid after the mode write: 0x%02h", status));
+        expect_reg(ADDR_SHADOW_MODE, 8'(MODE_LISTEN_ONLY), 8'hFF, "SHADOW_MODE holds the write");
+        expect_reg(ADDR_ACTIVE_MODE, 8'(MODE_NORMAL), 8'hFF, "ACTIVE_MODE unchanged mid-frame");
+        expect_reg(ADDR_STATUS2, 8'h00, 8'hFF, "STATUS2 unchanged mid-frame");
+        check(mode == MODE_NORMAL, "o_mode NORMAL during the frame");
+      end
+    join
+    wait_clocks(13 * cur_n);
+    read_reg(ADDR_STATUS, status);
+    check(!status[STATUS_SHADOW_PENDING], "pending clears after the frame and 11 idle bits");
+    check(idle_rise_cycles.size() == 1, $sformatf(
+          "bus idle rises once after the frame (%0d, first %0d clocks after the start)",
+          idle_rise_cycles.size(),
+          idle_rise_cycles.size() ? idle_rise_cycles[0] - frame_start : -1
+          ));
+    check(mode_cycles.size() == 1, $sformatf("o_mode changes once (%0d)", mode_cycles.size()));
+    if ((idle_rise_cycles.size() == 1) && (mode_cycles.size() == 1)) begin
+      idle_cycle   = idle_rise_cycles[0];
+      commit_cycle = idle_cycle - 1 + (cur_n - 1 - cur_sp);
+      check(mode_cycles[0] == commit_cycle + 1, $sformatf(
+            "o_mode changes in the first clock of the bit after the commit: %0d, expected %0d",
+            mode_cycles[0] - idle_cycle,
+            commit_cycle + 1 - idle_cycle
+            ));
+      check(mode_values[0] == MODE_LISTEN_ONLY, "o_mode shows LISTEN_ONLY");
+      check(count_cycles_in(tx_cycles, commit_cycle + 2, commit_cycle + 2) == 1,
+            "the first bit in the new mode starts right after the commit bit end");
+    end
+    expect_reg(ADDR_FLAGS, 8'h10, 8'h18, "CONFIG_COMMITTED set, CONFIG_REFUSED clear");
+    expect_reg(ADDR_STATUS2, 8'h02, 8'hFF, "STATUS2 MODE = LISTEN_ONLY");
+    mode_scenarios++;
+    end_scenario();
+  endtask
+
+  // The node tries to send its own frame in LISTEN_ONLY while a remote frame runs
+  task automatic scenario_listen_only();
+    bit frame[$];
+    bit node_frame[$];
+    int first_sp;
+    logic [15:0] value;
+    begin_scenario("listen-only: receives the remote frame, o_can_tx never dominant, no bit error");
+    if (mode != MODE_LISTEN_ONLY) configure_mode(MODE_LISTEN_ONLY, 1'b0);
+    spi_write(ADDR_CONTROL, 1, 64'h1);
+    clear_flags();
+    wait_bus_idle();
+    clear_logs();
+    frame.delete();
+    u_remote.append_frame(frame, 50, 3);
+    node_frame.delete();
+    u_remote.append_frame(node_frame, 40, 0);
+    node_frame[node_frame.size()-1] = RECESSIVE;
+    @(negedge clk);
+    node_bits = node_frame;
+    u_remote.drive_bits(frame, real'(cur_n * CLK_NS / 2) + 3.0);
+    wait_node_done();
+    wait_clocks(4 * cur_n);
+    check(can_tx_dominant_clocks == 0, $sformatf(
+          "o_can_tx dominant for %0d clocks in listen-only", can_tx_dominant_clocks));
+    check(be_cycles.size() == 0, $sformatf("%0d bit errors in listen-only", be_cycles.size()));
+    check(hs_cycles.size() == 1, $sformatf(
+          "one hard sync on the remote start of frame (%0d)", hs_cycles.size()));
+    if (hs_cycles.size() == 1) begin
+      first_sp = -1;
+      foreach (sp_cycles[index])
+      if ((first_sp < 0) && (sp_cycles[index] > hs_cycles[0])) first_sp = index;
+      check((first_sp >= 0) && (sp_values.size() >= first_sp + frame.size()),
+            "sample points for the whole remote frame");
+      if ((first_sp >= 0) && (sp_values.size() >= first_sp + frame.size())) begin
+        for (int index = 0; index < frame.size(); index++) begin
+          check(sp_values[first_sp+index] == frame[index], $sformatf(
+                "listen-only bit %0d sampled %b, sent %b",
+                index,
+                sp_values[first_sp+index],
+                frame[index]
+                ));
+        end
+      end
+    end
+    read_reg16(ADDR_BIT_ERROR_COUNT_LO, value);
+    check(value == 16'h0, "BIT_ERROR_COUNT stays 0 in listen-only");
+    read_reg16(ADDR_LOOP_DELAY_LAST_LO, value);
+    check(value == 16'h0, "no loop-delay record in listen-only");
+    read_reg16(ADDR_HARD_SYNC_COUNT_LO, value);
+    check(value == 16'h1, $sformatf("HARD_SYNC_COUNT %0d", value));
+    mode_scenarios++;
+    end_scenario();
+  endtask
+
+  // The node's frame goes round inside the block; the pin carries unrelated traffic
+  task automatic scenario_internal_loopback();
+    bit frame[$];
+    bit node_frame[$];
+    longint load_cycle;
+    longint first_tx;
+    int first_sp;
+    logic [15:0] value;
+    begin_scenario("internal loopback: own frame received, pin traffic ignored, P + 1 latency");
+    configure_mode(MODE_LOOPBACK_INTERNAL, 1'b0);
+    spi_write(ADDR_CONTROL, 1, 64'h1);
+    clear_flags();
+    wait_bus_idle();
+    clear_logs();
+    frame.delete();
+    u_remote.append_frame(frame, 60, 3);
+    node_frame.delete();
+    u_remote.append_frame(node_frame, 40, 0);
+    node_frame[node_frame.size()-1] = RECESSIVE;
+    // unrelated pin traffic: a remote frame starting first, and noise on the line
+    u_noise.start_random(500, 3000, 5, 4 * cur_prescaler * CLK_NS);
+    fork
+      u_remote.drive_bits(frame, 3.0);
+      begin
+        wait_clocks(3 * cur_n + 11);
+        @(negedge clk);
+        while (!sample_point) @(negedge clk);
+        @(negedge clk);
+        load_cycle = cycle;
+        node_bits  = node_frame;
+        wait_node_done();
+      end
+    join
+    u_noise.stop_random();
+    wait_clocks(4 * cur_n);
+    check(can_tx_dominant_clocks == 0, $sformatf(
+          "o_can_tx dominant for %0d clocks in internal loopback", can_tx_dominant_clocks));
+    check(be_cycles.size() == 0, $sformatf("%0d bit errors on the own frame", be_cycles.size()));
+    check(hs_cycles.size() == 1, $sformatf(
+          "one hard sync, on the own start of frame (%0d)", hs_cycles.size()));
+    // the first bit is presented at the next sample point and taken at the transmit point after
+    first_tx = first_after(tx_cycles, first_after(sp_cycles, load_cycle));
+    if (hs_cycles.size() == 1) begin
+      check(hs_cycles[0] == first_tx + cur_prescaler + 3, $sformatf(
+            "hard sync %0d clocks after the transmit point, expected P + 3 = %0d",
+            hs_cycles[0] - first_tx,
+            cur_prescaler + 3
+            ));
+      first_sp = -1;
+      foreach (sp_cycles[index])
+      if ((first_sp < 0) && (sp_cycles[index] > hs_cycles[0])) first_sp = index;
+      check((first_sp >= 0) && (sp_values.size() >= first_sp + node_frame.size()),
+            "sample points for the whole own frame");
+      if ((first_sp >= 0) && (sp_values.size() >= first_sp + node_frame.size())) begin
+        for (int index = 0; index < node_frame.size(); index++) begin
+          check(sp_values[first_sp+index] == node_frame[index], $sformatf(
+                "loopback bit %0d sampled %b, sent %b",
+                index,
+                sp_values[first_sp+index],
+                node_frame[index]
+                ));
+        end
+      end
+    end
+    read_reg16(ADDR_LOOP_DELAY_LAST_LO, value);
+    check(value == 16'h0, "no loop-delay record in internal loopback");
+    read_reg16(ADDR_HARD_SYNC_COUNT_LO, value);
+    check(value == 16'h1, $sformatf("HARD_SYNC_COUNT %0d: the pin traffic is ignored", value));
+    configure_mode(MODE_NORMAL, 1'b0);
+    mode_scenarios++;
+    end_scenario();
+  endtask
+
+  // Start of frame, then one bit of the given level with a pulse of the other level covering
+  // positions first_pos .. first_pos + width - 1 of that bit as rx_level sees it
+  task automatic sam_case(input logic bit_level, input int first_pos, input int width,
+                          input logic expected, input string what);
+    longint start_cycle;
+    int first_sp;
+    wait_bus_idle();
+    clear_logs();
+    start_at(3, start_cycle);
+    remote_clocks(DOMINANT, cur_n);
+    remote_clocks(bit_level, first_pos);
+    remote_clocks(!bit_level, width);
+    remote_clocks(bit_level, cur_n - first_pos - width);
+    remote_clocks(RECESSIVE, 13 * cur_n);
+    check(hs_cycles.size() == 1, $sformatf("%s: one hard sync (%0d)", what, hs_cycles.size()));
+    check(rs_cycles.size() == 0 || (bit_level == DOMINANT && expected == RECESSIVE), $sformatf(
+          "%s: the pulse is no resynchronizing edge", what));
+    first_sp = -1;
+    if (hs_cycles.size() > 0) begin
+      foreach (sp_cycles[index])
+      if ((first_sp < 0) && (sp_cycles[index] > hs_cycles[0])) first_sp = index;
+    end
+    check((first_sp >= 0) && (sp_values.size() > first_sp + 1), {what, ": sample points"});
+    if ((first_sp >= 0) && (sp_values.size() > first_sp + 1)) begin
+      check(sp_values[first_sp] == DOMINANT, {what, ": start of frame sampled dominant"});
+      check(sp_values[first_sp+1] == expected, $sformatf(
+            "%s: bit sampled %b, expected %b", what, sp_values[first_sp+1], expected));
+    end
+    sam_cases++;
+  endtask
+
+  task automatic scenario_triple_sampling();
+    int pulse;
+    int first_pos, second_pos;
+    begin_scenario("triple sampling: a pulse of one quantum plus a clock on one sample");
+    configure(DEFAULT_PRESCALER, DEFAULT_PROP_SEG, DEFAULT_PHASE_SEG1, DEFAULT_PHASE_SEG2,
+              DEFAULT_SJW);
+    configure_mode(MODE_NORMAL, 1'b1);
+    // longer than the filter (P + 1 samples pass it), shorter than the spacing of two samples + 2
+    pulse = cur_prescaler + 2;
+    first_pos = cur_sp - 2 * cur_prescaler;
+    second_pos = cur_sp - cur_prescaler;
+    sam_case(RECESSIVE, first_pos - 2, pulse, RECESSIVE, "dominant pulse on the first sample");
+    sam_case(RECESSIVE, second_pos - 2, pulse, RECESSIVE, "dominant pulse on the second sample");
+    sam_case(RECESSIVE, cur_sp - 1, pulse, RECESSIVE, "dominant pulse on the sample clock");
+    sam_case(DOMINANT, cur_sp - 1, pulse, DOMINANT, "recessive pulse on the sample clock");
+    sam_case(DOMINANT, second_pos - 2, pulse, DOMINANT, "recessive pulse on the second sample");
+    sam_case(RECESSIVE, second_pos - 1, pulse, DOMINANT, "dominant pulse on two samples");
+    sam_case(DOMINANT, second_pos - 1, pulse, RECESSIVE, "recessive pulse on two samples");
+    configure_mode(MODE_NORMAL, 1'b0);
+    sam_case(RECESSIVE, cur_sp - 1, pulse, DOMINANT, "single sampling: pulse on the sample clock");
+    sam_case(RECESSIVE, second_pos - 2, pulse, RECESSIVE,
+             "single sampling: pulse on the second sample");
+    check(u_model.model_sam_overrides > 0, "the majority outvoted the sample-clock value");
+    end_scenario();
+  endtask
+
+  // CRC-8 of the specification over a byte list
+  function automatic logic [7:0] crc_over(input logic [7:0] frame_bytes[$]);
+    logic [7:0] crc;
+    crc = SPI_CRC_INIT;
+    foreach (frame_bytes[index]) crc = spi_crc_byte(crc, frame_bytes[index]);
+    return crc;
+  endfunction
+
+  task automatic send_bytes(input logic [7:0] frame_bytes[$], output logic [7:0] miso_bytes[$]);
+    logic [127:0] bits;
+    logic [127:0] miso_bits;
+    bits = '0;
+    foreach (frame_bytes[index]) bits[127-8*index-:8] = frame_bytes[index];
+    @(negedge clk);
+    u_spi.frame_bits(bits, 8 * frame_bytes.size(), miso_bits);
+    miso_bytes.delete();
+    foreach (frame_bytes[index]) miso_bytes.push_back(miso_bits[127-8*index-:8]);
+  endtask
+
+  task automatic crc_write(input logic [6:0] addr, input logic [7:0] data_bytes[$]);
+    logic [7:0] frame_bytes[$];
+    logic [7:0] miso_bytes [$];
+    frame_bytes = data_bytes;
+    frame_bytes.push_front({1'b1, addr});
+    frame_bytes.push_back(crc_over(frame_bytes));
+    send_bytes(frame_bytes, miso_bytes);
+  endtask
+
+  // CRC read of len bytes; checks the CRC byte the slave returns
+  task automatic crc_read(input logic [6:0] addr, input int len, output logic [7:0] data_bytes[$]);
+    logic [7:0] frame_bytes[$];
+    logic [7:0] miso_bytes [$];
+    logic [7:0] crc_bytes  [$];
+    frame_bytes.push_back({1'b0, addr});
+    frame_bytes.push_back(8'(len));
+    for (int index = 0; index < len; index++) frame_bytes.push_back(8'h00);
+    send_bytes(frame_bytes, miso_bytes);
+    data_bytes.delete();
+    crc_bytes.push_back({1'b0, addr});
+    for (int index = 1; index <= len; index++) begin
+      data_bytes.push_back(miso_bytes[index]);
+      crc_bytes.push_back(miso_bytes[index]);
+    end
+    check(miso_bytes[len+1] == crc_over(crc_bytes), $sformatf(
+          "CRC read of 0x%02h: CRC byte 0x%02h, expected 0x%02h",
+          addr,
+          miso_bytes[len+1],
+          crc_over(
+              crc_bytes
+          )
+          ));
+  endtask
+
+  task automatic crc_expect(input logic [6:0] addr, input logic [7:0] expected, input string what);
+    logic [7:0] data_bytes[$];
+    crc_read(addr, 1, data_bytes);
+    check(data_bytes[0] == expected, $sformatf(
+          "%s: register 0x%02h expected 0x%02h got 0x%02h", what, addr, expected, data_bytes[0]));
+  endtask
+
+  task automatic scenario_crc_frames();
+    logic [7:0] frame_bytes[$];
+    logic [7:0] miso_bytes[$];
+    logic [7:0] data_bytes[$];
+    bit done;
+    begin_scenario("CRC frames: worked examples, bit errors, cut frames, LEN rules, switching");
+    check(crc_over('{8'h88, 8'h05, 8'h08, 8'h04, 8'h03, 8'h03}) == 8'hCC,
+          "CRC of the worked write example");
+    check(crc_over('{8'h00, 8'h5C}) == 8'h44, "CRC of the worked read example");
+    spi_write(ADDR_CONTROL, 1, 64'h05);
+    // the frame that switched it was plain; the format applies from the next frame
+    crc_expect(ADDR_CONTROL, 8'h04, "CONTROL reads SPI_CRC_EN back");
+    send_bytes('{8'h00, 8'h01, 8'h00}, miso_bytes);
+    check(miso_bytes[0] == 8'h00 && miso_bytes[1] == ID_VALUE && miso_bytes[2] == 8'h44, $sformatf(
+          "worked read example: MISO %02h %02h %02h", miso_bytes[0], miso_bytes[1], miso_bytes[2]));
+    wait_bus_idle();
+    send_bytes('{8'h88, 8'h05, 8'h08, 8'h04, 8'h03, 8'h03, 8'hCC}, miso_bytes);
+    crc_expect(ADDR_STATUS2, 8'h00, "STATUS2 after the worked write");
+    for (int poll = 0; poll < 40; poll++) begin
+      crc_read(ADDR_STATUS, 1, data_bytes);
+      if (!data_bytes[0][STATUS_SHADOW_PENDING]) break;
+    end
+    crc_expect(ADDR_FLAGS, 8'h10, "worked write applied and committed");
+    crc_write(ADDR_FLAGS, '{8'h7F});
+    crc_expect(ADDR_FLAGS, 8'h00, "CRC write to FLAGS applied");
+    // one flipped bit anywhere: CRC error, nothing applied, no drop counted
+    // (bit 0 would turn the command into a read, which the LEN rule drops instead)
+    for (int flip = 1; flip < 24; flip += 5) begin
+      frame_bytes = '{8'h85, 8'h55, 8'h00};
+      frame_bytes[2] = crc_over('{8'h85, 8'h55});
+      frame_bytes[flip/8][7-(flip%8)] = !frame_bytes[flip/8][7-(flip%8)];
+      send_bytes(frame_bytes, miso_bytes);
+    end
+    crc_expect(ADDR_IRQ_MASK, 8'h00, "corrupted writes change nothing");
+    crc_expect(ADDR_SPI_CRC_ERROR_COUNT, 8'd5, "SPI_CRC_ERROR_COUNT counts the corrupted writes");
+    crc_expect(ADDR_SPI_DROP_COUNT, 8'd0, "CRC errors are not counted as drops");
+    crc_expect(ADDR_FLAGS2, 8'h08, "FLAGS2.SPI_CRC_ERROR");
+    // a write cut before its CRC byte, and one with no data byte before the CRC
+    frame_bytes = '{8'h85, 8'h33, 8'h44};
+    send_bytes(frame_bytes, miso_bytes);
+    frame_bytes = '{8'h85, 8'h00};
+    frame_bytes[1] = crc_over('{8'h85});
+    send_bytes(frame_bytes, miso_bytes);
+    crc_expect(ADDR_SPI_DROP_COUNT, 8'd1, "CRC write with no data byte is dropped");
+    crc_expect(ADDR_SPI_CRC_ERROR_COUNT, 8'd6, "write cut before its CRC byte is a CRC error");
+    // read LEN rules: 0, beyond SPI_MAX_BYTES, frame length not LEN + 1
+    send_bytes('{8'h00, 8'h00, 8'h00}, miso_bytes);
+    send_bytes('{8'h00, 8'h09, 8'h00, 8'h00, 8'h00, 8'h00, 8'h00, 8'h00, 8'h00, 8'h00, 8'h00},
+               miso_bytes);
+    send_bytes('{8'h00, 8'h02, 8'h00}, miso_bytes);
+    send_bytes('{8'h00, 8'h01, 8'h00, 8'h00}, miso_bytes);
+    crc_expect(ADDR_SPI_DROP_COUNT, 8'd5, "CRC reads with a bad LEN or length are dropped");
+    crc_read(ADDR_ID, SPI_MAX, data_bytes);
+    check(data_bytes[0] == ID_VALUE && data_bytes[1] == VERSION_VALUE,
+          "CRC read of SPI_MAX_BYTES bytes");
+    crc_read(ADDR_SNAPSHOT_FIRST, SPI_MAX, data_bytes);
+    // back to plain frames: the switch frame itself is CRC-protected
+    crc_write(ADDR_CONTROL, '{8'h01});
+    expect_reg(ADDR_CONTROL, 8'h00, 8'hFF, "plain frames again");
+    expect_reg(ADDR_SPI_CRC_ERROR_COUNT, 8'd0, 8'hFF, "CLEAR_COUNTERS clears the CRC count");
+    spi_write(ADDR_FLAGS2, 1, 64'h0F);
+    crc_scenarios++;
+    end_scenario();
+  endtask
+
+  task automatic scenario_lock_mid_frame();
+    bit frame[$];
+    logic [7:0] status;
+    logic [63:0] data;
+    begin_scenario("configuration lock set mid-frame: later shadow writes ignored and counted");
+    spi_write(ADDR_CONTROL, 1, 64'h1);
+    clear_flags();
+    spi_write(ADDR_FLAGS2, 1, 64'h0F);
+    spi_write(ADDR_IRQ_MASK2, 1, 64'h02);
+    wait_bus_idle();
+    clear_logs();
+    frame.delete();
+    u_remote.append_frame(frame, 90, 3);
+    fork
+      u_remote.drive_bits(frame, 3.0);
+      begin
+        wait_clocks(20 * cur_n);
+        write_shadow(4, 7, 5, 3, 2);
+        spi_write(ADDR_CONTROL, 1, 64'h02);
+        expect_reg(ADDR_CONTROL, 8'h02, 8'hFF, "CONTROL.LOCK reads back");
+        check(!irq, "no IRQ before a locked write");
+        write_shadow(6, 2, 2, 2, 1);
+        spi_read(ADDR_SHADOW_PRESCALER, 5, data);
+        check(data[39:0] == {8'd2, 8'd3, 8'd5, 8'd7, 8'd4}, "the locked write left the shadow");
+        read_reg(ADDR_STATUS, status);
+        check(status[STATUS_SHADOW_PENDING], "the write before the lock is still pending");
+        expect_reg(ADDR_LOCKED_WRITE_COUNT, 8'd1, 8'hFF, "LOCKED_WRITE_COUNT after one frame");
+        expect_reg(ADDR_FLAGS2, 8'h02, 8'h02, "FLAGS2.LOCKED_WRITE");
+        check(irq, "o_irq on LOCKED_WRITE with its mask bit");
+        // FLAGS is applied, IRQ_MASK is not; the frame counts once
+        spi_write(ADDR_FLAGS, 2, 64'h7F7F);
+        expect_reg(ADDR_IRQ_MASK, 8'h00, 8'hFF, "IRQ_MASK locked");
+        expect_reg(ADDR_LOCKED_WRITE_COUNT, 8'd2, 8'hFF, "one count per frame");
+        spi_write(ADDR_SHADOW_MODE, 2, 64'h0101);
+        expect_reg(ADDR_SHADOW_MODE, 8'h00, 8'hFF, "SHADOW_MODE locked");
+        spi_write(ADDR_IRQ_MASK2, 1, 64'h00);
+        expect_reg(ADDR_IRQ_MASK2, 8'h02, 8'hFF, "IRQ_MASK2 locked");
+        spi_write(ADDR_CONTROL, 1, 64'h00);
+        expect_reg(ADDR_CONTROL, 8'h02, 8'hFF, "writing 0 does not clear LOCK");
+      end
+    join
+    wait_clocks(13 * cur_n);
+    spi_read(ADDR_ACTIVE_PRESCALER, 5, data);
+    check(data[39:0] == {8'd2, 8'd3, 8'd5, 8'd7, 8'd4}, "the set written before the lock commits");
+    expect_reg(ADDR_FLAGS, 8'h10, 8'h18, "CONFIG_COMMITTED while locked");
+    set_current_timing(4, 7, 5, 3, 2);
+    spi_write(ADDR_FLAGS2, 1, 64'h02);
+    wait_clocks(4);
+    check(!irq, "flag clearing works while locked");
+    spi_write(ADDR_CONTROL, 1, 64'h01);
+    expect_reg(ADDR_LOCKED_WRITE_COUNT, 8'd0, 8'hFF, "CLEAR_COUNTERS works while locked");
+    // only reset clears the lock; a frame that sets LOCK and writes locked bytes is applied whole
+    apply_reset(RESET_CLOCKS);
+    expect_reg(ADDR_CONTROL, 8'h00, 8'hFF, "reset clears LOCK");
+    spi_write(ADDR_CONTROL, 6, {16'h0, 8'h0C, 8'h00, 8'h11, 8'h00, 8'h00, 8'h02});
+    expect_reg(ADDR_IRQ_MASK, 8'h11, 8'hFF, "IRQ_MASK written by the locking frame");
+    expect_reg(ADDR_IRQ_MASK2, 8'h0C, 8'hFF, "IRQ_MASK2 written by the locking frame");
+    expect_reg(ADDR_LOCKED_WRITE_COUNT, 8'd0, 8'hFF, "the locking frame is no locked write");
+    expect_reg(ADDR_CONTROL, 8'h02, 8'hFF, "LOCK set by the frame");
+    apply_reset(RESET_CLOCKS);
+    wait_clocks(12 * cur_n);
+    lock_scenarios++;
+    end_scenario();
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
   // Main sequence and watchdog
   // ---------------------------------------------------------------------------------------------
   initial begin : p_watchdog
@@ -1414,6 +1962,13 @@ module tb_top_corners;
     errors = 0;
     scenarios = 0;
     traffic_on = 1'b0;
+    mode_last = MODE_NORMAL;
+    can_tx_dominant_clocks = 0;
+    mode_scenarios = 0;
+    sam_cases = 0;
+    crc_scenarios = 0;
+    lock_scenarios = 0;
+    ready_cases = 0;
     loop_delay_ns = LOOP_DELAY_NS;
     rst_n = 1'b0;
     tx_bit = RECESSIVE;
@@ -1444,6 +1999,13 @@ module tb_top_corners;
     scenario_refused();
     scenario_bad_spi();
     scenario_bit_error_and_echo();
+    scenario_ready_exact();
+    scenario_mode_mid_frame();
+    scenario_listen_only();
+    scenario_internal_loopback();
+    scenario_triple_sampling();
+    scenario_crc_frames();
+    scenario_lock_mid_frame();
     scenario_saturation();
     scenario_reset_in_operation();
     wait_clocks(100);
@@ -1453,12 +2015,24 @@ module tb_top_corners;
     $display("MODEL hard syncs=%0d resyncs=%0d limited=%0d bit errors=%0d drops=%0d",
              u_model.model_hard_syncs, u_model.model_resyncs, u_model.model_limited,
              u_model.model_bit_errors, u_model.model_drops);
-    $display(
-        "MODEL open commit clocks=%0d (SPI frame end %0d, multiplier %0d), DUT committed in %0d",
-        u_model.open_commit_clocks, u_model.open_by_busy, u_model.open_by_derive,
-        u_model.resolved_commits);
+    $display("MODEL commit clocks held by readiness=%0d by an SPI frame=%0d, commits %s%0d",
+             u_model.ready_blocked_clocks, u_model.busy_blocked_clocks,
+             "within one bit of readiness=", u_model.ready_edge_commits);
     $display("MODEL clearing writes in an event clock: FLAGS %0d, CLEAR_COUNTERS %0d",
              u_model.w1c_with_event, u_model.clear_with_event);
+    $display("MODEL commits by mode NORMAL=%0d LISTEN_ONLY=%0d LOOPBACK_INTERNAL=%0d %s%0d",
+             u_model.mode_commits[0], u_model.mode_commits[1], u_model.mode_commits[2],
+             "LOOPBACK_EXTERNAL=", u_model.mode_commits[3]);
+    $display("MODEL triple-sampled bits=%0d majority overrides=%0d loop-delay records=%0d %s%0d",
+             u_model.model_sam_clocks, u_model.model_sam_overrides, u_model.model_loop_records,
+             "late=", u_model.model_loop_late);
+    $display("MODEL CRC frames=%0d errors=%0d drops=%0d locked writes=%0d lock sets=%0d",
+             u_model.model_crc_frames, u_model.model_crc_errors, u_model.model_crc_drops,
+             u_model.model_locked_writes, u_model.model_lock_sets);
+    $display("FIGURE tb_top_corners scenarios=%0d mode_scenarios=%0d sam_cases=%0d %s%0d %s%0d",
+             scenarios, mode_scenarios, sam_cases, "crc_scenarios=", crc_scenarios,
+             "lock_scenarios=", lock_scenarios);
+    $display("FIGURE tb_top_corners readiness_phases=%0d", ready_cases);
     cases += u_model.read_checks;
     errors += u_model.errors;
     $display("RESULT tb_top_corners cases=%0d errors=%0d", cases, errors);

@@ -1,6 +1,7 @@
 // Random regression of olive_sync_top on the seed, every clock and every SPI read checked against
-// the reference model: random legal and illegal timing sets, remote traffic within +/-1 %, noise,
-// the node transmitting through a loop delay, stuck dominant levels, bad SPI frames and resets.
+// the pin-only reference model: legal and illegal timing sets over the whole prescaler range,
+// operating modes, triple sampling, configuration lock, CRC-protected SPI frames, remote traffic
+// within +/-1 %, noise, the node sending through a loop delay, stuck levels, bad frames, resets.
 `timescale 1ns / 1ps
 module tb_top_random;
   import olive_sync_pkg::*;
@@ -16,7 +17,11 @@ module tb_top_random;
   localparam int CLK_NS = 25;
   localparam real HALF_CLK_NS = 12.5;
   localparam longint RUN_CYCLES = 2_000_000;
-  localparam longint WATCHDOG_CYCLES = RUN_CYCLES + 400_000;
+  // An episode on the longest bit may run on after the end of the run
+  localparam longint WATCHDOG_CYCLES = RUN_CYCLES + 1_000_000;
+  // Bits of one frame or idle stretch are cut down so that an episode stays near this many clocks
+  localparam int EPISODE_BUDGET_CLOCKS = 60_000;
+  localparam int MIN_EPISODE_BITS = 4;
   localparam int MAX_OFFSET_PPM = 10000;
   localparam int RESET_MIN_GAP_CLOCKS = 150_000;
   localparam int RESET_MAX_GAP_CLOCKS = 450_000;
@@ -47,7 +52,8 @@ module tb_top_random;
   logic bus_idle;
   logic hs_enabled;
   logic irq;
-  int   loop_delay_ns;
+  logic [1:0] mode;
+  int loop_delay_ns;
 
   initial begin
     // rising edges at 12.5 ns + k x 25 ns, half a nanosecond away from every stimulus edge
@@ -89,7 +95,8 @@ module tb_top_random;
       .o_resync      (resync),
       .o_bus_idle    (bus_idle),
       .o_hs_enabled  (hs_enabled),
-      .o_irq         (irq)
+      .o_irq         (irq),
+      .o_mode        (mode)
   );
 
   olive_sync_tb_ref_model #(
@@ -121,8 +128,7 @@ module tb_top_random;
       .i_dut_bus_idle    (bus_idle),
       .i_dut_hs_enabled  (hs_enabled),
       .i_dut_irq         (irq),
-      .i_dut_commit      (u_dut.cfg_commit),
-      .i_dut_refused     (u_dut.cfg_refused)
+      .i_dut_mode        (mode)
   );
 
   olive_sync_tb_spi_master u_spi (
@@ -170,6 +176,14 @@ module tb_top_random;
     return u_model.prescaler_r;
   endfunction
 
+  // Fewer bits at long bit times, so that the run time stays bounded at a prescaler of 255
+  function automatic int scaled_bits(input int wanted);
+    int affordable;
+    affordable = EPISODE_BUDGET_CLOCKS / active_bit_clocks();
+    if (affordable < MIN_EPISODE_BITS) affordable = MIN_EPISODE_BITS;
+    return (wanted < affordable) ? wanted : affordable;
+  endfunction
+
   // Uniform in low..high; $urandom_range itself takes unsigned bounds
   function automatic int random_range(input int low, input int high);
     return low + int'($urandom_range(32'(high - low), 0));
@@ -188,6 +202,14 @@ module tb_top_random;
   int unsigned spi_bad;
   int unsigned spi_timing_writes;
   int unsigned resets_applied;
+  int unsigned spi_mode_writes;
+  int unsigned spi_crc_frames;
+  int unsigned spi_crc_bad;
+  int unsigned spi_crc_toggles;
+  int unsigned spi_lock_attempts;
+  int unsigned spi_clears;
+  int unsigned spi_new_reads;
+  int unsigned spi_long_quantum;
 
   // ---------------------------------------------------------------------------------------------
   // Bus traffic: remote frames, node frames, collisions, stuck dominant levels
@@ -234,28 +256,28 @@ module tb_top_random;
       if (kind <= 6) begin
         episodes_remote++;
         frame.delete();
-        u_remote.append_frame(frame, random_range(8, 90), random_range(0, 4));
+        u_remote.append_frame(frame, scaled_bits(random_range(8, 90)), random_range(0, 4));
         u_remote.drive_bits(frame, real'(random_range(1, 3000)));
       end else if (kind <= 9) begin
         episodes_node++;
         if (node_bits.size() == 0) begin
           loop_delay_ns = random_range(20, 900);
           frame.delete();
-          u_remote.append_frame(frame, random_range(8, 70), 0);
+          u_remote.append_frame(frame, scaled_bits(random_range(8, 70)), 0);
           // no acknowledge from anyone: the node sends its delimiters recessive
           frame[frame.size()-1] = RECESSIVE;
           node_bits = frame;
         end
         wait_node_done();
-        repeat (3 * active_bit_clocks()) @(negedge clk);
+        repeat (scaled_bits(3) * active_bit_clocks()) @(negedge clk);
       end else if (kind <= 11) begin
         // both start a frame near the same time: arbitration-like collisions and bit errors
         episodes_collision++;
         frame.delete();
-        u_remote.append_frame(frame, random_range(8, 60), 0);
+        u_remote.append_frame(frame, scaled_bits(random_range(8, 60)), 0);
         node_bits = frame;
         frame.delete();
-        u_remote.append_frame(frame, random_range(8, 60), random_range(0, 3));
+        u_remote.append_frame(frame, scaled_bits(random_range(8, 60)), random_range(0, 3));
         u_remote.drive_bits(frame, real'(random_range(1, 2 * active_bit_clocks() * CLK_NS)));
         wait_node_done();
       end else if (kind == 12) begin
@@ -267,7 +289,7 @@ module tb_top_random;
         loop_delay_ns = random_range(20, 900);
         node_idle_bit = DOMINANT;
         node_idle_enable = 1'b1;
-        repeat (DOM_TIMEOUT + random_range(0, 8) * active_bit_clocks()) @(negedge clk);
+        repeat (DOM_TIMEOUT + scaled_bits(random_range(0, 8)) * active_bit_clocks()) @(negedge clk);
         frame.delete();
         u_remote.append_level(frame, RECESSIVE, random_range(1, 2));
         u_remote.append_level(frame, DOMINANT, random_range(0, 3));
@@ -278,7 +300,7 @@ module tb_top_random;
       end else begin
         episodes_idle++;
         u_noise.stop_random();
-        repeat (random_range(5, 20) * active_bit_clocks()) @(negedge clk);
+        repeat (scaled_bits(random_range(5, 20)) * active_bit_clocks()) @(negedge clk);
       end
       // intermission and bus idle, so that pending timing sets commit now and then
       u_remote.drive_level(RECESSIVE, random_range(0, 14) * active_bit_clocks() * CLK_NS);
@@ -291,12 +313,27 @@ module tb_top_random;
   // ---------------------------------------------------------------------------------------------
   function automatic logic [39:0] random_timing(input bit legal);
     int prescaler, prop, ps1, ps2, sjw;
-    if (random_range(0, 3) == 0) begin
+    int shape;
+    shape = random_range(0, 15);
+    if (shape <= 3) begin
       // long quanta with short segments
       prescaler = random_range(9, 40);
       prop = random_range(1, 3);
       ps1 = random_range(1, 2);
       ps2 = random_range(2, 3);
+    end else if (shape <= 6) begin
+      // the whole prescaler range with the whole segment ranges
+      prescaler = random_range(1, 255);
+      prop = random_range(1, 32);
+      ps1 = random_range(1, 16);
+      ps2 = random_range(2, 16);
+    end else if (shape <= 8) begin
+      // the largest prescalers with short bits, and the edges of the range
+      prescaler = (random_range(0, 1) == 0) ?
+          random_range(200, 255) : ((random_range(0, 1) == 0) ? 1 : 255);
+      prop = random_range(1, 4);
+      ps1 = random_range(1, 3);
+      ps2 = random_range(2, 4);
     end else begin
       prescaler = random_range(1, 8);
       prop = random_range(1, 12);
@@ -304,9 +341,10 @@ module tb_top_random;
       ps2 = random_range(2, 8);
     end
     sjw = random_range(1, (ps2 < 4) ? ps2 : 4);
+    if ((shape == 5) || (shape == 6)) sjw = random_range(1, ps2);
     if (!legal) begin
       case (random_range(
-          0, 6
+          0, 7
       ))
         0: sjw = ps2 + random_range(1, 3);
         1: prescaler = 0;
@@ -317,10 +355,99 @@ module tb_top_random;
           sjw = 1;
         end
         5: ps2 = random_range(17, 255);
+        6: sjw = random_range(17, 255);
         default: sjw = 0;
       endcase
     end
     return {8'(sjw), 8'(ps2), 8'(ps1), 8'(prop), 8'(prescaler)};
+  endfunction
+
+  // Host operations in the frame format in force (CONTROL.SPI_CRC_EN as the model holds it), and
+  // CRC-protected frames built here from the specification's CRC-8
+  function automatic logic [7:0] crc_over(input logic [7:0] frame_bytes[$]);
+    logic [7:0] crc;
+    crc = SPI_CRC_INIT;
+    foreach (frame_bytes[index]) crc = spi_crc_byte(crc, frame_bytes[index]);
+    return crc;
+  endfunction
+
+  task automatic send_bytes(input logic [7:0] frame_bytes[$], input int num_bits);
+    logic [127:0] bits;
+    logic [127:0] miso_bits;
+    bits = '0;
+    foreach (frame_bytes[index]) begin
+      if (index < 16) bits[127-8*index-:8] = frame_bytes[index];
+    end
+    if (num_bits > 128) num_bits = 128;
+    u_spi.frame_bits(bits, num_bits, miso_bits);
+  endtask
+
+  // CRC write frame; flip_bit >= 0 inverts one frame bit, sent_bytes >= 0 cuts the frame short
+  task automatic crc_write(input logic [6:0] addr, input int count, input logic [63:0] data,
+                           input int flip_bit, input int sent_bytes);
+    logic [7:0] frame_bytes[$];
+    frame_bytes.push_back({1'b1, addr});
+    for (int index = 0; index < count; index++) frame_bytes.push_back(data[8*index+:8]);
+    frame_bytes.push_back(crc_over(frame_bytes));
+    if ((flip_bit >= 0) && (flip_bit < 8 * frame_bytes.size())) begin
+      frame_bytes[flip_bit/8][7-(flip_bit%8)] = !frame_bytes[flip_bit/8][7-(flip_bit%8)];
+    end
+    spi_crc_frames++;
+    send_bytes(frame_bytes, 8 * ((sent_bytes >= 0) ? sent_bytes : frame_bytes.size()));
+  endtask
+
+  // CRC read frame: CMD, LEN, then don't-care bytes; the model checks data and CRC at MISO
+  task automatic crc_read(input logic [6:0] addr, input logic [7:0] len_field,
+                          input int bytes_after_cmd);
+    logic [7:0] frame_bytes[$];
+    frame_bytes.push_back({1'b0, addr});
+    frame_bytes.push_back(len_field);
+    for (int index = 1; index < bytes_after_cmd; index++) frame_bytes.push_back(8'($urandom));
+    spi_crc_frames++;
+    send_bytes(frame_bytes, 8 * (bytes_after_cmd + 1));
+  endtask
+
+  task automatic host_write(input logic [6:0] addr, input int count, input logic [63:0] data);
+    if (u_model.crc_en_r) crc_write(addr, count, data, -1, -1);
+    else u_spi.write_regs(addr, count, data);
+  endtask
+
+  task automatic host_read(input logic [6:0] addr, input int count);
+    logic [63:0] data;
+    if (u_model.crc_en_r) crc_read(addr, 8'(count), count + 1);
+    else u_spi.read_regs(addr, count, data);
+  endtask
+
+  // CONTROL value that keeps the frame format and the lock as they are unless asked
+  function automatic logic [7:0] control_byte(input bit clear, input bit lock, input bit crc_en);
+    logic [7:0] value;
+    value = '0;
+    value[CONTROL_CLEAR_COUNTERS] = clear;
+    value[CONTROL_LOCK] = lock;
+    value[CONTROL_SPI_CRC_EN] = crc_en;
+    return value;
+  endfunction
+
+  function automatic logic [7:0] random_mode_code();
+    case (random_range(
+        0, 9
+    ))
+      0, 1, 2: return 8'(MODE_NORMAL);
+      3, 4: return 8'(MODE_LISTEN_ONLY);
+      5, 6: return 8'(MODE_LOOPBACK_INTERNAL);
+      7, 8: return 8'(MODE_LOOPBACK_EXTERNAL);
+      default: return 8'(random_range(MODE_MAX + 1, 255));
+    endcase
+  endfunction
+
+  function automatic logic [7:0] random_sam_code();
+    case (random_range(
+        0, 9
+    ))
+      0, 1, 2, 3: return 8'h00;
+      4, 5, 6, 7, 8: return 8'h01;
+      default: return 8'(random_range(SAM_MAX + 1, 255));
+    endcase
   endfunction
 
   task automatic spi_process();
@@ -330,8 +457,35 @@ module tb_top_random;
     int kind;
     int count;
     int num_bits;
+    int first;
+    int waited;
+    int next_long_quantum_op;
+    next_long_quantum_op = random_range(50, 300);
     while (running) begin
       repeat (random_range(20, 4000)) @(negedge clk);
+      // Until one quantum above 64 clocks has been in use: a legal long-quantum set, then only
+      // this wait until it commits, since later shadow writes would replace it
+      if ((u_model.long_quantum_commits == 0) && (spi_ops >= next_long_quantum_op) &&
+          !u_model.lock_r) begin
+        spi_ops++;
+        spi_long_quantum++;
+        host_write(ADDR_SHADOW_MODE, 2, {48'h0, 8'(random_range(0, 1)), 8'(random_range(0, 3))});
+        host_write(ADDR_SHADOW_PRESCALER, 5, {
+                   24'h0,
+                   8'(random_range(1, 2)),
+                   8'(random_range(2, 3)),
+                   8'(random_range(1, 3)),
+                   8'(random_range(1, 4)),
+                   8'(random_range(65, 255))
+                   });
+        waited = 0;
+        while (running && u_model.pending_r && (waited < 200_000)) begin
+          @(negedge clk);
+          waited++;
+        end
+        next_long_quantum_op = spi_ops + 40;
+        continue;
+      end
       if (random_range(0, 7) == 0) begin
         u_spi.set_half_period_ns(random_range(100, 160));
         u_spi.set_gap_ns(random_range(100, 400));
@@ -339,35 +493,52 @@ module tb_top_random;
       end
       @(negedge clk);
       spi_ops++;
-      kind = random_range(0, 19);
+      kind = random_range(0, 37);
       case (kind)
         0, 1, 2, 3, 4, 5: begin
-          u_spi.read_regs(7'(random_range(0, 127)), random_range(1, SPI_MAX), data);
+          host_read(7'(random_range(0, 127)), random_range(1, SPI_MAX));
         end
-        6, 7: u_spi.read_regs(7'(random_range(0, 8'h21)), random_range(1, SPI_MAX), data);
+        6, 7: host_read(7'(random_range(0, int'(ADDR_SNAPSHOT_LAST))), random_range(1, SPI_MAX));
         8: begin
           spi_timing_writes++;
-          u_spi.write_regs(ADDR_SHADOW_PRESCALER, 5, {24'h0, random_timing(1'b1)});
+          // mostly with the commit flags cleared and masked first, so that o_irq shows the
+          // commit clock
+          if (random_range(0, 3) != 0) begin
+            host_write(ADDR_FLAGS, 2, {48'h0, 8'h18 | 8'($urandom), 8'h18});
+          end
+          host_write(ADDR_SHADOW_PRESCALER, 5, {24'h0, random_timing(1'b1)});
         end
         9: begin
           spi_timing_writes++;
-          u_spi.write_regs(ADDR_SHADOW_PRESCALER, 5, {24'h0, random_timing(1'b0)});
+          host_write(ADDR_SHADOW_PRESCALER, 5, {24'h0, random_timing(1'b0)});
         end
         10: begin
           // one shadow field at a time
           spi_timing_writes++;
           data  = {24'h0, random_timing(random_range(0, 3) != 0)};
           count = random_range(0, 4);
-          u_spi.write_regs(ADDR_SHADOW_PRESCALER + 7'(count), 1, data >> (8 * count));
+          host_write(ADDR_SHADOW_PRESCALER + 7'(count), 1, data >> (8 * count));
         end
-        11:   u_spi.write_regs(ADDR_IRQ_MASK, 1, 64'($urandom));
-        12:   u_spi.write_regs(ADDR_FLAGS, 1, 64'($urandom));
-        13:   u_spi.write_regs(ADDR_CONTROL, 1, 64'(random_range(0, 3)));
+        11: host_write(ADDR_IRQ_MASK, 1, 64'($urandom));
+        12: host_write(ADDR_FLAGS, 1, 64'($urandom));
+        13: begin
+          spi_clears++;
+          host_write(ADDR_CONTROL, 1, 64'(control_byte(random_range(0, 1), 1'b0, u_model.crc_en_r
+                     )));
+        end
         14: begin
-          // a burst across several register classes, maybe wrapping the address
+          // a burst across several register classes, maybe wrapping the address; the CONTROL
+          // byte keeps the lock clear and mostly the frame format
           count = random_range(1, SPI_MAX);
+          first = random_range(0, 127);
           data  = {$urandom, $urandom};
-          u_spi.write_regs(7'(random_range(0, 127)), count, data);
+          for (int index = 0; index < count; index++) begin
+            if (7'(first + index) == ADDR_CONTROL) begin
+              data[8*index+CONTROL_LOCK] = 1'b0;
+              if (random_range(0, 3) != 0) data[8*index+CONTROL_SPI_CRC_EN] = u_model.crc_en_r;
+            end
+          end
+          host_write(7'(first), count, data);
         end
         15, 16, 17: begin
           spi_bad++;
@@ -383,6 +554,107 @@ module tb_top_random;
           endcase
           if (num_bits > 128) num_bits = 128;
           u_spi.frame_bits(bits, num_bits, miso_bits);
+        end
+        18, 19: host_read(ADDR_STATUS, random_range(1, 3));
+        20, 21, 22: begin
+          // operating mode and triple sampling, illegal codes included
+          spi_mode_writes++;
+          host_write(ADDR_SHADOW_MODE, 2, {48'h0, random_sam_code(), random_mode_code()});
+        end
+        23: begin
+          spi_mode_writes++;
+          if (random_range(0, 1) == 0) host_write(ADDR_SHADOW_MODE, 1, 64'(random_mode_code()));
+          else host_write(ADDR_SHADOW_SAM, 1, 64'(random_sam_code()));
+        end
+        24: begin
+          // timing without the prescaler, mode and SAM in one frame
+          spi_mode_writes++;
+          spi_timing_writes++;
+          data = {24'h0, random_timing(random_range(0, 3) != 0)};
+          host_write(ADDR_SHADOW_PROP_SEG, 6, {
+                     16'h0, random_sam_code(), random_mode_code(), data[39:8]});
+        end
+        25: begin
+          if (random_range(0, 1) == 0) host_write(ADDR_IRQ_MASK2, 1, 64'($urandom));
+          else host_write(ADDR_FLAGS2, 1, 64'($urandom));
+        end
+        26, 27: begin
+          // switch the frame format; the switch takes effect from the next frame
+          spi_crc_toggles++;
+          host_write(ADDR_CONTROL, 1, 64'(control_byte(1'b0, 1'b0, !u_model.crc_en_r)));
+        end
+        28, 29: begin
+          // a corrupted or cut CRC write: one flipped bit, or cut at a byte boundary
+          spi_crc_bad++;
+          count = random_range(1, SPI_MAX);
+          data  = {$urandom, $urandom};
+          first = random_range(0, 127);
+          if (random_range(0, 2) != 0) begin
+            crc_write(7'(first), count, data, random_range(0, 8 * (count + 2) - 1), -1);
+          end else begin
+            crc_write(7'(first), count, data, -1, random_range(1, count + 1));
+          end
+        end
+        30: begin
+          // the other frame format than the one in force
+          spi_crc_bad++;
+          if (u_model.crc_en_r) begin
+            if (random_range(0, 1) == 0) u_spi.write_regs(ADDR_IRQ_MASK, 1, 64'($urandom));
+            else u_spi.read_regs(7'(random_range(0, 127)), random_range(1, SPI_MAX), data);
+          end else begin
+            if (random_range(0, 1) == 0) crc_write(ADDR_FLAGS2, 1, 64'($urandom), -1, -1);
+            else crc_read(7'(random_range(0, 127)), 8'(random_range(1, 3)), random_range(1, 4));
+          end
+        end
+        31: begin
+          // CRC read with a bad LEN or a frame length that does not match it
+          spi_crc_bad++;
+          case (random_range(
+              0, 2
+          ))
+            0: crc_read(7'(random_range(0, 127)), 8'h00, random_range(1, 3));
+            1: crc_read(7'(random_range(0, 127)), 8'(random_range(SPI_MAX + 1, 255)), SPI_MAX + 1);
+            default: begin
+              count = random_range(1, SPI_MAX);
+              crc_read(7'(random_range(0, 127)), 8'(count), count + 1 + random_range(-count, 2));
+            end
+          endcase
+        end
+        32: begin
+          // a lock attempt now and then, at least one in the second half of the run; otherwise
+          // clear the counters and the second flags
+          if ((random_range(
+                  0, 4
+              ) == 0) || ((u_model.model_lock_sets == 0) && (cycle > RUN_CYCLES / 2))) begin
+            spi_lock_attempts++;
+            host_write(ADDR_CONTROL, 1, 64'(control_byte(1'b0, 1'b1, u_model.crc_en_r)));
+          end else begin
+            spi_clears++;
+            host_write(ADDR_CONTROL, 5, {
+                       24'h0, 8'h0F, 8'h00, 8'h7F, 8'h00, control_byte(1'b1, 1'b0, u_model.crc_en_r)
+                       });
+          end
+        end
+        33, 34: begin
+          // the registers of the modes, the second flags and the statistics
+          spi_new_reads++;
+          case (random_range(
+              0, 3
+          ))
+            0: host_read(ADDR_FLAGS2, SPI_MAX);
+            1: host_read(ADDR_SHADOW_MODE, 4);
+            2: host_read(ADDR_ACTIVE_MODE, 2);
+            default:
+            host_read(7'(random_range(int'(ADDR_SNAPSHOT_FIRST), int'(ADDR_SNAPSHOT_LAST))),
+                      random_range(1, SPI_MAX));
+          endcase
+        end
+        35: begin
+          // every register from 0x00 to the end of the snapshot
+          spi_new_reads++;
+          for (int base = 0; base <= int'(ADDR_SNAPSHOT_LAST); base += SPI_MAX) begin
+            host_read(7'(base), SPI_MAX);
+          end
         end
         default: begin
           u_spi.read_regs(ADDR_STATUS, random_range(1, 3), data);
@@ -450,6 +722,14 @@ module tb_top_random;
     spi_bad = 0;
     spi_timing_writes = 0;
     resets_applied = 0;
+    spi_mode_writes = 0;
+    spi_crc_frames = 0;
+    spi_crc_bad = 0;
+    spi_crc_toggles = 0;
+    spi_lock_attempts = 0;
+    spi_clears = 0;
+    spi_new_reads = 0;
+    spi_long_quantum = 0;
     u_model.set_scenario("random regression");
     // Random initial state for a few clocks, then reset
     repeat (4) @(negedge clk);
@@ -480,12 +760,38 @@ module tb_top_random;
              u_model.model_hard_syncs, u_model.model_resyncs, u_model.model_limited,
              u_model.model_bit_errors, u_model.model_bus_timeouts, "tx timeouts=",
              u_model.model_tx_timeouts);
-    $display(
-        "MODEL open commit clocks=%0d (SPI frame end %0d, multiplier %0d), DUT committed in %0d",
-        u_model.open_commit_clocks, u_model.open_by_busy, u_model.open_by_derive,
-        u_model.resolved_commits);
+    $display("MODEL commit clocks held by readiness=%0d by an SPI frame=%0d, commits %s%0d",
+             u_model.ready_blocked_clocks, u_model.busy_blocked_clocks,
+             "within one bit of readiness=", u_model.ready_edge_commits);
     $display("MODEL clearing writes in an event clock: FLAGS %0d, CLEAR_COUNTERS %0d",
              u_model.w1c_with_event, u_model.clear_with_event);
+    $display("SPI mode writes=%0d CRC frames sent=%0d bad CRC frames=%0d CRC switches=%0d %s%0d",
+             spi_mode_writes, spi_crc_frames, spi_crc_bad, spi_crc_toggles, "lock attempts=",
+             spi_lock_attempts);
+    $display("SPI clearing writes=%0d reads of the new registers=%0d long-quantum sets=%0d",
+             spi_clears, spi_new_reads, spi_long_quantum);
+    $display("MODEL commits by mode NORMAL=%0d LISTEN_ONLY=%0d LOOPBACK_INTERNAL=%0d %s%0d",
+             u_model.mode_commits[0], u_model.mode_commits[1], u_model.mode_commits[2],
+             "LOOPBACK_EXTERNAL=", u_model.mode_commits[3]);
+    $display("MODEL clocks by mode NORMAL=%0d LISTEN_ONLY=%0d LOOPBACK_INTERNAL=%0d %s%0d",
+             u_model.mode_clocks[0], u_model.mode_clocks[1], u_model.mode_clocks[2],
+             "LOOPBACK_EXTERNAL=", u_model.mode_clocks[3]);
+    $display("MODEL mode refusals=%0d triple-sampled bits=%0d majority overrides=%0d",
+             u_model.model_mode_refusals, u_model.model_sam_clocks, u_model.model_sam_overrides);
+    $display("MODEL loop-delay records=%0d late=%0d lock sets=%0d locked writes=%0d",
+             u_model.model_loop_records, u_model.model_loop_late, u_model.model_lock_sets,
+             u_model.model_locked_writes);
+    $display("MODEL CRC frames=%0d writes=%0d reads=%0d errors=%0d drops=%0d clears=%0d",
+             u_model.model_crc_frames, u_model.model_crc_writes, u_model.model_crc_reads,
+             u_model.model_crc_errors, u_model.model_crc_drops, u_model.model_clears);
+    $display("MODEL snapshot reads=%0d bytes read from the new registers=%0d",
+             u_model.snapshot_reads, u_model.new_register_reads);
+    $display("MODEL largest committed prescaler=%0d commits with a prescaler above 64=%0d",
+             u_model.largest_committed_prescaler, u_model.long_quantum_commits);
+    $display("FIGURE tb_top_random mode_commits=%0d/%0d/%0d/%0d loop_records=%0d %s%0d",
+             u_model.mode_commits[0], u_model.mode_commits[1], u_model.mode_commits[2],
+             u_model.mode_commits[3], u_model.model_loop_records, "crc_errors=",
+             u_model.model_crc_errors);
     require_event("commit", u_model.model_commits, errors);
     require_event("refused set", u_model.model_refusals, errors);
     require_event("dropped SPI frame", u_model.model_drops, errors);
@@ -496,6 +802,22 @@ module tb_top_random;
     require_event("bus dominant timeout", u_model.model_bus_timeouts, errors);
     require_event("transmit dominant timeout", u_model.model_tx_timeouts, errors);
     require_event("reset in operation", resets_applied, errors);
+    require_event("commit to LISTEN_ONLY", u_model.mode_commits[MODE_LISTEN_ONLY], errors);
+    require_event("commit to LOOPBACK_INTERNAL", u_model.mode_commits[MODE_LOOPBACK_INTERNAL],
+                  errors);
+    require_event("commit to LOOPBACK_EXTERNAL", u_model.mode_commits[MODE_LOOPBACK_EXTERNAL],
+                  errors);
+    require_event("refusal of an illegal mode or SAM code", u_model.model_mode_refusals, errors);
+    require_event("triple-sampled bit", u_model.model_sam_clocks, errors);
+    require_event("loop-delay record", u_model.model_loop_records, errors);
+    require_event("configuration lock", u_model.model_lock_sets, errors);
+    require_event("locked write", u_model.model_locked_writes, errors);
+    require_event("CRC-protected write", u_model.model_crc_writes, errors);
+    require_event("CRC-protected read", u_model.model_crc_reads, errors);
+    require_event("SPI CRC error", u_model.model_crc_errors, errors);
+    require_event("CLEAR_COUNTERS", u_model.model_clears, errors);
+    require_event("snapshot read", u_model.snapshot_reads, errors);
+    require_event("commit of a prescaler above 64", u_model.long_quantum_commits, errors);
     cases = u_model.pin_checks + u_model.read_checks;
     $display("RESULT tb_top_random cases=%0d errors=%0d", cases, errors);
     if (errors == 0) $finish;
