@@ -280,7 +280,8 @@ early, -e > SJWP                       ``ACT_SHORTEN``   PHASE_SEG2 shortened by
 not eligible                           ``ACT_NONE``
 =====================================  ================  ============================================
 
-"Node drives dominant" is ``o_can_tx`` = 0 in the edge clock. The rule never blocks a hard sync
+"Node drives dominant" is the transmit level (`Transmit control`_) dominant in the edge clock;
+outside LOOPBACK_INTERNAL that is ``o_can_tx`` = 0. The rule never blocks a hard sync
 (a transmitter hard-syncs on the echo of its own start of frame) nor an early edge.
 
 A full correction equals a hard sync: after it the next sample clock is exactly SP clocks after the
