@@ -88,10 +88,19 @@ $(foreach tb,$(TESTBENCHES),$(eval $(call testbench_rules,$(tb))))
 
 JOBS ?= $(shell nproc)
 
+# The CRC-8 model checks the specification's worked examples and the committed test vectors
+CRC_CHECK := $(BUILD)/test/spi_crc8/check.result
+
 test: tools
-	@rm -f $(TEST_RUNS)
+	$(call need_tool,python3)
+	@rm -f $(TEST_RUNS) $(CRC_CHECK)
 	@$(MAKE) --no-print-directory -j$(JOBS) -k $(TEST_RUNS) || true
-	@bash tests/summarize.sh $(TEST_RUNS)
+	@mkdir -p $(dir $(CRC_CHECK))
+	@if python3 tests/olive_sync/common/spi_crc8.py --check tests/cases/olive_sync/spi_crc_vectors.txt \
+	  > $(BUILD)/test/spi_crc8/run.log 2>&1; then verdict=PASS; else verdict=FAIL; fi; \
+	  echo "$$verdict spi_crc8 worked examples and vectors log $(BUILD)/test/spi_crc8/run.log" \
+	  > $(CRC_CHECK)
+	@bash tests/summarize.sh $(TEST_RUNS) $(CRC_CHECK)
 
 # Stock OpenROAD flow on sky130hd; work and results stay in the build folder
 pnr:
