@@ -13,8 +13,8 @@ export SYNTH_HDL_FRONTEND = slang
 # without -noabc adders map to slow ripple chains on sky130hd
 export SYNTH_ARGS = -noabc
 
-export CORE_UTILIZATION = 35
-export PLACE_DENSITY = 0.60
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.55
 export HOLD_SLACK_MARGIN = 0.15
 
 export SKY130_LIB_DIR = $(PDK_ROOT)/sky130A/libs.ref/sky130_fd_sc_hd/lib
