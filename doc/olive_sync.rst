@@ -842,7 +842,7 @@ quantum 13."                                                               ``tb_
 off by +/-1%."                                                             ``tb_top_rate_offset``
 "No arbitration disagreement occurs with a round-trip loop delay of up to  ``make test``,
 1.0 us."                                                                   ``tb_top_loop_delay``
-sky130hd, 40 MHz, slow and fast corners                                    ``make pnr`` (not yet run)
+sky130hd, 40 MHz, slow and fast corners                                    ``make pnr``
 =========================================================================  ===============================
 
 How they are met:
