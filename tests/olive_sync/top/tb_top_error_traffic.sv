@@ -15,7 +15,7 @@ module tb_top_error_traffic;
   localparam int NODES = 3;
   localparam int DUT_NODE = 0;
   localparam int SENDER_NODE = 1;
-  localparam int HELPER_NODE = 2;
+  localparam int WITNESS_NODE = 2;
   localparam int PHASES = 2;
   localparam real OFFSET_PPM[PHASES] = '{10000.0, -10000.0};
   localparam int ROUNDS = 16;
@@ -50,7 +50,7 @@ module tb_top_error_traffic;
   localparam int EOF_FLAG_BITS_MAX = EOF_BITS - 2;
 
   typedef enum int {
-    EV_HELPER_FLAG_IN_FRAME,
+    EV_WITNESS_FLAG_IN_FRAME,
     EV_SENDER_FLAG_IN_FRAME,
     EV_FLAG_IN_DUT_FRAME,
     EV_FLAG_IN_EOF,
@@ -171,10 +171,10 @@ module tb_top_error_traffic;
   );
 
   olive_sync_tb_remote_node #(
-      .NAME("helper")
-  ) u_helper (
-      .i_rxd(node_rxd[HELPER_NODE]),
-      .o_txd(node_txd[HELPER_NODE])
+      .NAME("witness")
+  ) u_witness (
+      .i_rxd(node_rxd[WITNESS_NODE]),
+      .o_txd(node_txd[WITNESS_NODE])
   );
 
   initial begin
@@ -572,7 +572,7 @@ module tb_top_error_traffic;
   endtask
 
   function automatic bit all_quiet();
-    return u_sender.engine.quiet() && u_helper.engine.quiet() && u_stream.engine.quiet();
+    return u_sender.engine.quiet() && u_witness.engine.quiet() && u_stream.engine.quiet();
   endfunction
 
   task automatic wait_quiet(input string what);
@@ -583,10 +583,10 @@ module tb_top_error_traffic;
       waited++;
       if (waited > FRAME_WAIT_BITS) begin
         fail($sformatf(
-             "%s: traffic did not finish (sender %s, helper %s, dut %s)",
+             "%s: traffic did not finish (sender %s, witness %s, dut %s)",
              what,
              u_sender.engine.state.name(),
-             u_helper.engine.state.name(),
+             u_witness.engine.state.name(),
              u_stream.engine.state.name()
              ));
         return;
@@ -703,13 +703,13 @@ module tb_top_error_traffic;
     write_now = !pending_model && ($urandom_range(1, 0) == 1);
     dut_runs_before = dut_flag_runs.size();
     case (kind)
-      EV_HELPER_FLAG_IN_FRAME: begin
-        requester = u_helper.engine;
+      EV_WITNESS_FLAG_IN_FRAME: begin
+        requester = u_witness.engine;
         // After a recessive bit: the longest superposition
         while ((flag_after < length - ERROR_FLAG_BITS - 1) && (stuffed[flag_after] != REC)) begin
           flag_after++;
         end
-        u_helper.request_flag(ST_FRAME, flag_after, 1'b0);
+        u_witness.request_flag(ST_FRAME, flag_after, 1'b0);
         u_sender.engine.queue_frame(frame);
         check_superposed = 1'b1;
         dominant_lead = dominant_before(stuffed, flag_after);
@@ -722,37 +722,37 @@ module tb_top_error_traffic;
         dominant_lead = dominant_before(stuffed, flag_after);
       end
       EV_FLAG_IN_DUT_FRAME: begin
-        requester = u_helper.engine;
-        u_helper.request_flag(ST_FRAME, flag_after, 1'b0);
+        requester = u_witness.engine;
+        u_witness.request_flag(ST_FRAME, flag_after, 1'b0);
         u_stream.engine.queue_frame(frame);
         check_superposed = 1'b1;
         dominant_lead = dominant_before(stuffed, flag_after);
       end
       EV_FLAG_IN_EOF: begin
-        requester = u_helper.engine;
+        requester = u_witness.engine;
         expected_superposed = ERROR_FLAG_BITS + 1;
         flag_after = $urandom_range(EOF_FLAG_BITS_MAX, 0);
-        u_helper.request_flag(ST_EOF, flag_after, 1'b0);
+        u_witness.request_flag(ST_EOF, flag_after, 1'b0);
         u_sender.engine.queue_frame(frame);
         check_superposed = 1'b1;
       end
       EV_OVERLOAD: begin
-        requester = u_helper.engine;
+        requester = u_witness.engine;
         expected_superposed = ERROR_FLAG_BITS + 1;
         flag_after = $urandom_range(1, 0);
-        u_helper.request_flag(ST_INTERMISSION, flag_after, 1'b1);
+        u_witness.request_flag(ST_INTERMISSION, flag_after, 1'b1);
         u_sender.engine.queue_frame(frame);
         check_superposed = 1'b1;
       end
       EV_ERROR_THEN_OVERLOAD: begin
         u_sender.request_flag(ST_FRAME, flag_after, 1'b0);
-        u_helper.request_flag(ST_INTERMISSION, $urandom_range(1, 0), 1'b1);
+        u_witness.request_flag(ST_INTERMISSION, $urandom_range(1, 0), 1'b1);
         u_sender.engine.queue_frame(frame);
       end
       EV_FLAG_NEAR_CRC_END: begin
         // Near the end of the CRC field, where the flags meet the CRC delimiter
         flag_after = $urandom_range(length - 2, length - ERROR_FLAG_BITS);
-        u_helper.request_flag(ST_FRAME, flag_after, 1'b0);
+        u_witness.request_flag(ST_FRAME, flag_after, 1'b0);
         u_sender.engine.queue_frame(frame);
         u_sender.engine.queue_frame(random_frame(1'b1));
       end
@@ -763,7 +763,7 @@ module tb_top_error_traffic;
     endcase
     $display("ROUND %s flag after %0d of %0d stuffed bits at %0.0f ns", kind.name(), flag_after,
              length, $realtime);
-    if ((kind == EV_HELPER_FLAG_IN_FRAME) || (kind == EV_SENDER_FLAG_IN_FRAME)
+    if ((kind == EV_WITNESS_FLAG_IN_FRAME) || (kind == EV_SENDER_FLAG_IN_FRAME)
         || (kind == EV_FLAG_IN_DUT_FRAME)) begin
       expected_superposed = ERROR_FLAG_WAIT_MAX - dominant_lead;
     end
@@ -916,10 +916,10 @@ module tb_top_error_traffic;
     #1;
     u_stream.engine.log = bus_log;
     u_sender.engine.log = bus_log;
-    u_helper.engine.log = bus_log;
+    u_witness.engine.log = bus_log;
     u_stream.engine.report_errors = 1'b0;
     u_sender.engine.report_errors = 1'b0;
-    u_helper.engine.report_errors = 1'b0;
+    u_witness.engine.report_errors = 1'b0;
     loop_ns = real'($urandom_range(LOOP_MAX_NS, LOOP_MIN_NS));
     dut_share = $urandom_range(QUARTERS - 1, 1);
     // Each node's TXD, RXD and cable take a share of the loop between the DUT and the sender
@@ -929,7 +929,7 @@ module tb_top_error_traffic;
       real part;
       part = loop_ns * (QUARTERS - dut_share) / 16.0 * (1.0 + 0.25 * (node - 1));
       if (node == SENDER_NODE) g_xcvr[SENDER_NODE].u_xcvr.set_delays(part, part);
-      else g_xcvr[HELPER_NODE].u_xcvr.set_delays(part, part);
+      else g_xcvr[WITNESS_NODE].u_xcvr.set_delays(part, part);
       u_bus.set_cable(node, part);
     end
     g_xcvr[DUT_NODE].u_xcvr.set_rx_guard(CLOCK_PERIOD_NS, CLOCK_PERIOD_NS / 2.0);
@@ -941,7 +941,7 @@ module tb_top_error_traffic;
 
     for (int phase = 0; phase < PHASES; phase++) begin
       u_sender.set_ppm(OFFSET_PPM[phase]);
-      u_helper.set_ppm(OFFSET_PPM[phase]);
+      u_witness.set_ppm(OFFSET_PPM[phase]);
       // Reset in operation between frames, while the remotes keep running
       #(CLOCK_PERIOD_NS * $urandom_range(BIT_CLOCKS * 2, 1));
       @(posedge clk);
@@ -966,23 +966,23 @@ module tb_top_error_traffic;
 
     foreach (u_sender.engine.flag_raised_time[i])
     raised_all.push_back(u_sender.engine.flag_raised_time[i]);
-    foreach (u_helper.engine.flag_raised_time[i])
-    raised_all.push_back(u_helper.engine.flag_raised_time[i]);
+    foreach (u_witness.engine.flag_raised_time[i])
+    raised_all.push_back(u_witness.engine.flag_raised_time[i]);
     errors += unexplained_errors(u_stream.engine, raised_all);
     errors += unexplained_errors(u_sender.engine, raised_all);
-    errors += unexplained_errors(u_helper.engine, raised_all);
+    errors += unexplained_errors(u_witness.engine, raised_all);
     errors += u_stream.errors;
     cases++;
-    if (((u_sender.engine.error_flags_raised + u_helper.engine.error_flags_raised)
+    if (((u_sender.engine.error_flags_raised + u_witness.engine.error_flags_raised)
          != error_requests)
-        || ((u_sender.engine.overload_flags_raised + u_helper.engine.overload_flags_raised)
+        || ((u_sender.engine.overload_flags_raised + u_witness.engine.overload_flags_raised)
             != overloads_requested)) begin
       fail($sformatf(
            "%0d error and %0d overload flags requested, %0d and %0d raised",
            error_requests,
            overloads_requested,
-           u_sender.engine.error_flags_raised + u_helper.engine.error_flags_raised,
-           u_sender.engine.overload_flags_raised + u_helper.engine.overload_flags_raised
+           u_sender.engine.error_flags_raised + u_witness.engine.error_flags_raised,
+           u_sender.engine.overload_flags_raised + u_witness.engine.overload_flags_raised
            ));
     end
     if ((commits == 0) || (commits_checked_must == 0)) fail("no commit checked");
@@ -1000,7 +1000,7 @@ module tb_top_error_traffic;
     u_bus.close_trace();
     collect_episodes(u_stream.engine);
     collect_episodes(u_sender.engine);
-    collect_episodes(u_helper.engine);
+    collect_episodes(u_witness.engine);
     if (!write_decoder_trace({outdir, "/tb_top_error_traffic.vcd"})) fail("cannot write the trace");
     if (!bus_log.write({outdir, "/tb_top_error_traffic.frames"})) fail("cannot write frames");
     $write("FIGURE tb_top_error_traffic sampling_errors=%0d target=0 offsets=+10000,-10000 ppm ",
