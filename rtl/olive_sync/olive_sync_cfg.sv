@@ -64,8 +64,8 @@ module olive_sync_cfg
   // Multiplicands in quanta, taken from the shadow when a computation starts; a product is
   // truncated to POS_W bits, which holds every legal value (at most 65 x 255 = 16 575). An illegal
   // set is never committed, so its products do not matter.
-  logic            [         MCAND_W-1:0] mcand_sam_second;
   logic            [         MCAND_W-1:0] mcand_ps1;
+  logic            [         MCAND_W-1:0] mcand_sp;
   logic            [         MCAND_W-1:0] mcand_ps1_r;
   logic            [         MCAND_W-1:0] mcand_ps1_nxt;
   logic            [         MCAND_W-1:0] mcand_sp_r;
@@ -74,10 +74,6 @@ module olive_sync_cfg
   logic            [         MCAND_W-1:0] mcand_bit_nxt;
   logic            [         MCAND_W-1:0] mcand_sjw_r;
   logic            [         MCAND_W-1:0] mcand_sjw_nxt;
-  logic            [         MCAND_W-1:0] mcand_sam_first_r;
-  logic            [         MCAND_W-1:0] mcand_sam_first_nxt;
-  logic            [         MCAND_W-1:0] mcand_sam_second_r;
-  logic            [         MCAND_W-1:0] mcand_sam_second_nxt;
 
   // Multiplier state
   logic                                   start_r;
@@ -93,10 +89,6 @@ module olive_sync_cfg
   logic            [           POS_W-1:0] prod_bit_nxt;
   logic            [           POS_W-1:0] prod_sjw_r;
   logic            [           POS_W-1:0] prod_sjw_nxt;
-  logic            [           POS_W-1:0] prod_sam_first_r;
-  logic            [           POS_W-1:0] prod_sam_first_nxt;
-  logic            [           POS_W-1:0] prod_sam_second_r;
-  logic            [           POS_W-1:0] prod_sam_second_nxt;
   logic                                   last_step_r;
   logic                                   last_step_nxt;
 
@@ -137,7 +129,7 @@ module olive_sync_cfg
   logic                                   fault_set_nxt;
 
   assign mcand_ps1 = MCAND_ONE + MCAND_W'(i_shadow.prop_seg);
-  assign mcand_sam_second = MCAND_W'(i_shadow.prop_seg) + MCAND_W'(i_shadow.phase_seg1);
+  assign mcand_sp  = mcand_ps1 + MCAND_W'(i_shadow.phase_seg1);
 
   // A shadow write restarts the multiplier one clock later, when the shadow holds the new
   // values; a write during a computation restarts it. The multiplicands are registered at the
@@ -149,29 +141,21 @@ module olive_sync_cfg
     mcand_sp_nxt = mcand_sp_r;
     mcand_bit_nxt = mcand_bit_r;
     mcand_sjw_nxt = mcand_sjw_r;
-    mcand_sam_first_nxt = mcand_sam_first_r;
-    mcand_sam_second_nxt = mcand_sam_second_r;
     prod_ps1_nxt = prod_ps1_r;
     prod_sp_nxt = prod_sp_r;
     prod_bit_nxt = prod_bit_r;
     prod_sjw_nxt = prod_sjw_r;
-    prod_sam_first_nxt = prod_sam_first_r;
-    prod_sam_second_nxt = prod_sam_second_r;
     if (start_r) begin
       steps_left_nxt = STEP_ALL;
       mplier_nxt = i_shadow.prescaler;
       mcand_ps1_nxt = mcand_ps1;
-      mcand_sp_nxt = mcand_ps1 + MCAND_W'(i_shadow.phase_seg1);
-      mcand_bit_nxt = mcand_ps1 + MCAND_W'(i_shadow.phase_seg1) + MCAND_W'(i_shadow.phase_seg2);
+      mcand_sp_nxt = mcand_sp;
+      mcand_bit_nxt = mcand_sp + MCAND_W'(i_shadow.phase_seg2);
       mcand_sjw_nxt = MCAND_W'(i_shadow.sjw);
-      mcand_sam_first_nxt = mcand_sam_second - MCAND_ONE;
-      mcand_sam_second_nxt = mcand_sam_second;
       prod_ps1_nxt = '0;
       prod_sp_nxt = '0;
       prod_bit_nxt = '0;
       prod_sjw_nxt = '0;
-      prod_sam_first_nxt = '0;
-      prod_sam_second_nxt = '0;
     end else if (steps_left_r != STEP_ZERO) begin
       steps_left_nxt = steps_left_r - STEP_ONE;
       mplier_nxt = {mplier_r[FIELD_W-2:0], 1'b0};
@@ -179,15 +163,11 @@ module olive_sync_cfg
       prod_sp_nxt = {prod_sp_r[POS_W-2:0], 1'b0};
       prod_bit_nxt = {prod_bit_r[POS_W-2:0], 1'b0};
       prod_sjw_nxt = {prod_sjw_r[POS_W-2:0], 1'b0};
-      prod_sam_first_nxt = {prod_sam_first_r[POS_W-2:0], 1'b0};
-      prod_sam_second_nxt = {prod_sam_second_r[POS_W-2:0], 1'b0};
       if (mplier_r[FIELD_W-1]) begin
         prod_ps1_nxt = prod_ps1_nxt + POS_W'(mcand_ps1_r);
-        prod_sp_nxt = prod_sp_nxt + POS_W'(mcand_sp_r);
+        prod_sp_nxt  = prod_sp_nxt + POS_W'(mcand_sp_r);
         prod_bit_nxt = prod_bit_nxt + POS_W'(mcand_bit_r);
         prod_sjw_nxt = prod_sjw_nxt + POS_W'(mcand_sjw_r);
-        prod_sam_first_nxt = prod_sam_first_nxt + POS_W'(mcand_sam_first_r);
-        prod_sam_second_nxt = prod_sam_second_nxt + POS_W'(mcand_sam_second_r);
       end
     end
   end
@@ -196,15 +176,16 @@ module olive_sync_cfg
   assign last_step_nxt = (steps_left_r == STEP_ONE) && !start_r && !i_shadow_written;
 
   // In the clock after the last step the derived values are assembled from the products and
-  // their parity is taken once; both are held until the next write
+  // their parity is taken once; both are held until the next write. The triple-sampling
+  // positions SP - P and SP - 2P need no products of their own.
   always_comb begin
     products.prescaler = i_shadow.prescaler;
     products.ps1_start = prod_ps1_r;
     products.sp_pos = prod_sp_r;
     products.bit_last = prod_bit_r - POS_ONE;
     products.sjw_clks = prod_sjw_r;
-    products.sam_first_pos = prod_sam_first_r;
-    products.sam_second_pos = prod_sam_second_r;
+    products.sam_second_pos = prod_sp_r - POS_W'(i_shadow.prescaler);
+    products.sam_first_pos = prod_sp_r - POS_W'({i_shadow.prescaler, 1'b0});
   end
 
   always_comb begin
@@ -261,14 +242,10 @@ module olive_sync_cfg
       mcand_sp_r <= '0;
       mcand_bit_r <= '0;
       mcand_sjw_r <= '0;
-      mcand_sam_first_r <= '0;
-      mcand_sam_second_r <= '0;
       prod_ps1_r <= '0;
       prod_sp_r <= '0;
       prod_bit_r <= '0;
       prod_sjw_r <= '0;
-      prod_sam_first_r <= '0;
-      prod_sam_second_r <= '0;
       last_step_r <= 1'b0;
       prepared_r <= DERIVED_RESET;
       prepared_parity_r <= DERIVED_PARITY_RESET;
@@ -286,14 +263,10 @@ module olive_sync_cfg
       mcand_sp_r <= mcand_sp_nxt;
       mcand_bit_r <= mcand_bit_nxt;
       mcand_sjw_r <= mcand_sjw_nxt;
-      mcand_sam_first_r <= mcand_sam_first_nxt;
-      mcand_sam_second_r <= mcand_sam_second_nxt;
       prod_ps1_r <= prod_ps1_nxt;
       prod_sp_r <= prod_sp_nxt;
       prod_bit_r <= prod_bit_nxt;
       prod_sjw_r <= prod_sjw_nxt;
-      prod_sam_first_r <= prod_sam_first_nxt;
-      prod_sam_second_r <= prod_sam_second_nxt;
       last_step_r <= last_step_nxt;
       prepared_r <= prepared_nxt;
       prepared_parity_r <= prepared_parity_nxt;
