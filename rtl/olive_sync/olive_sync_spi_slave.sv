@@ -104,13 +104,11 @@ module olive_sync_spi_slave
   logic [WR_DATA_W-1:0] wr_data_nxt;
   logic [  COUNT_W-1:0] count_sat;
 
-  // CRC format: mode of the frame, running CRC, write data count and read length
+  // CRC format: mode of the frame, running CRC and read length
   logic                 crc_mode_r;
   logic                 crc_mode_nxt;
   logic [   DATA_W-1:0] crc_r;
   logic [   DATA_W-1:0] crc_nxt;
-  logic [  COUNT_W-1:0] crc_wr_count_r;
-  logic [  COUNT_W-1:0] crc_wr_count_nxt;
   logic [   DATA_W-1:0] len_r;
   logic [   DATA_W-1:0] len_nxt;
   logic [   DATA_W-1:0] len_sel;
@@ -229,15 +227,12 @@ module olive_sync_spi_slave
 
   // CRC format. The CRC runs over every MOSI bit of a write frame, so a good frame leaves 0; for a
   // read frame it runs over the command bits and then over each returned data byte, folded in the
-  // clock after the byte is loaded for shift-out (it is then {miso_r, tx_shift_r}). The write data
-  // count is the byte count after the command less the CRC byte: the count before each increment.
+  // clock after the byte is loaded for shift-out (it is then {miso_r, tx_shift_r}).
   always_comb begin
     crc_nxt = crc_r;
-    crc_wr_count_nxt = crc_wr_count_r;
     len_nxt = len_r;
     if (frame_start) begin
       crc_nxt = SPI_CRC_INIT;
-      crc_wr_count_nxt = COUNT_ZERO;
       len_nxt = LEN_ZERO;
     end else begin
       if (bit_sample && (!cmd_done_r || cmd_write_r)) begin
@@ -246,11 +241,8 @@ module olive_sync_spi_slave
       if (fold_r) begin
         crc_nxt = spi_crc_byte(crc_r, {miso_r, tx_shift_r});
       end
-      if (data_byte_done) begin
-        crc_wr_count_nxt = data_cnt_r;
-        if (data_cnt_r == COUNT_ZERO) begin
-          len_nxt = rx_byte;
-        end
+      if (data_byte_done && (data_cnt_r == COUNT_ZERO)) begin
+        len_nxt = rx_byte;
       end
     end
   end
@@ -349,7 +341,6 @@ module olive_sync_spi_slave
       crc_error_r <= 1'b0;
       crc_mode_r <= 1'b0;
       crc_r <= SPI_CRC_INIT;
-      crc_wr_count_r <= COUNT_ZERO;
       len_r <= LEN_ZERO;
       fold_r <= 1'b0;
       rd_addr_r <= '0;
@@ -374,7 +365,6 @@ module olive_sync_spi_slave
       crc_error_r <= crc_error_nxt;
       crc_mode_r <= crc_mode_nxt;
       crc_r <= crc_nxt;
-      crc_wr_count_r <= crc_wr_count_nxt;
       len_r <= len_nxt;
       fold_r <= fold_nxt;
       rd_addr_r <= rd_addr_nxt;
@@ -389,7 +379,9 @@ module olive_sync_spi_slave
   assign o_rd_addr = rd_addr;
   assign o_wr_apply = wr_apply_r;
   assign o_wr_addr = cmd_addr_r;
-  assign o_wr_count = crc_mode_r ? crc_wr_count_r : data_cnt_r;
+  // With CRC the last byte after the command is the CRC, not data; the count only matters with an
+  // apply, when it is at least 2
+  assign o_wr_count = crc_mode_r ? (data_cnt_r - COUNT_STEP) : data_cnt_r;
   assign o_wr_data = wr_data_r;
   assign o_drop = drop_r;
   assign o_crc_error = crc_error_r;
