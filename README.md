@@ -88,13 +88,13 @@ sigrok-cli's CAN decoder and every frame matches what was sent.
 
 Layout on sky130hd with the stock OpenROAD flow (`make pnr`, run on this RTL with this
 `config.mk`; not part of CI): every net routed, 0 router DRC and 0 antenna violations, worst setup
-slack +13.21 ns at the slow corner (ss, 100 C, 1.60 V) for the 25 ns clock with 5 ns delays on
-every port, worst hold slack +0.14 ns at the fast corner (ff, -40 C, 1.95 V), 0 hold violations,
-8 375 cells after synthesis, 88 006 um2 at 38 % utilization. No path comes within 20 % of the
-clock; the longest runs from the bit position in `seg_fsm` through the commit condition into the
-active derived values of `cfg` (11.8 ns at the slow corner). An earlier run of the same RTL at 35 %
-core utilization and 0.60 placement density routed with one antenna violation left after the
-flow's repair; at 30 % and 0.55 none is left. `make gatesim` on the synthesized and on the routed
+slack +14.18 ns at the slow corner (ss, 100 C, 1.60 V) for the 25 ns clock with 5 ns delays on
+every port, worst hold slack +0.13 ns at the fast corner (ff, -40 C, 1.95 V), 0 setup and 0 hold
+violations, 8 192 cells after synthesis, 84 539 um2 at 38 % utilization. No path comes within 20 %
+of the clock; the longest runs from the CS_n synchronizer through the register read multiplexer
+into the SPI shift register (data arrival 11.6 ns at the slow corner). An earlier run at 35 % core
+utilization and 0.60 placement density routed with one antenna violation left after the flow's
+repair; at 30 % and 0.55 none is left. `make gatesim` on the synthesized and on the routed
 netlist: `tb_gate_reset` passes (every output known from the first clock after reset),
 `tb_top_sample_point` passes with the same 24.5 ns (triple sampling on and off), and
 `tb_top_gate_traffic` passes on the three seeds with the same counts and figures as the RTL run
