@@ -143,10 +143,10 @@ module olive_sync_tb_spi_master (
   // MSB first, no final XOR.
   //   crc8_byte(crc, value)        one byte into a running CRC; start from CRC8_INIT
   //   write_regs_crc(addr, n, data)
-  //       CMD, n data bytes (byte k in data[8k+7:8k]), CRC over CMD and the data
+  //       CMD, LEN = n, n data bytes (byte k in data[8k+7:8k]), CRC over CMD, LEN and the data
   //   write_frame_crc(addr, n, data, flip_bit, sent_bytes)
   //       the same frame, with frame bit flip_bit inverted (0 = MSB of CMD, -1 = none) and only
-  //       the first sent_bytes bytes of the n + 2 clocked out (-1 = whole frame)
+  //       the first sent_bytes bytes of the n + 3 clocked out (-1 = whole frame)
   //   read_regs_crc(addr, len, data, crc_ok)
   //       MOSI CMD, LEN, then len 0x00 bytes; data gets D0 .. D(len-1) from MISO, crc_ok whether
   //       the CRC byte after them matches CMD and the returned bytes
@@ -177,7 +177,7 @@ module olive_sync_tb_spi_master (
     if ((num_bytes < 0) || (num_bytes > MAX_DATA_BYTES)) begin
       $fatal(1, "spi master: CRC write of %0d bytes is out of 0..%0d", num_bytes, MAX_DATA_BYTES);
     end
-    frame_bytes = num_bytes + 2;
+    frame_bytes = num_bytes + 3;
     if ((flip_bit < -1) || (flip_bit >= BYTE_BITS * frame_bytes)) begin
       $fatal(1, "spi master: flip of bit %0d outside a frame of %0d bytes", flip_bit, frame_bytes);
     end
@@ -186,13 +186,14 @@ module olive_sync_tb_spi_master (
     end
     mosi_bits = '0;
     mosi_bits[FRAME_MAX_BITS-1-:BYTE_BITS] = {CMD_WRITE, addr};
-    crc = crc8_byte(CRC8_INIT, {CMD_WRITE, addr});
+    mosi_bits[FRAME_MAX_BITS-1-BYTE_BITS-:BYTE_BITS] = 8'(num_bytes);
+    crc = crc8_byte(crc8_byte(CRC8_INIT, {CMD_WRITE, addr}), 8'(num_bytes));
     for (int byte_index = 0; byte_index < num_bytes; byte_index++) begin
-      mosi_bits[FRAME_MAX_BITS-1-BYTE_BITS*(byte_index+1)-:BYTE_BITS] =
+      mosi_bits[FRAME_MAX_BITS-1-BYTE_BITS*(byte_index+2)-:BYTE_BITS] =
           data[BYTE_BITS*byte_index+:BYTE_BITS];
       crc = crc8_byte(crc, data[BYTE_BITS*byte_index+:BYTE_BITS]);
     end
-    mosi_bits[FRAME_MAX_BITS-1-BYTE_BITS*(num_bytes+1)-:BYTE_BITS] = crc;
+    mosi_bits[FRAME_MAX_BITS-1-BYTE_BITS*(num_bytes+2)-:BYTE_BITS] = crc;
     if (flip_bit >= 0) mosi_bits[FRAME_MAX_BITS-1-flip_bit] = !mosi_bits[FRAME_MAX_BITS-1-flip_bit];
     frame_bits(mosi_bits, BYTE_BITS * ((sent_bytes < 0) ? frame_bytes : sent_bytes), miso_bits);
   endtask

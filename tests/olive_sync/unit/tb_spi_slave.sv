@@ -1,7 +1,8 @@
 // Unit test of olive_sync_spi_slave behind the two-flop synchronizers, driven by the behavioral
 // SPI master: framing, drop rules, staged writes, reads with snapshot and live fetch, MISO timing,
 // busy and output enable, reset in the middle of a frame, for MAX_BYTES = 8 and a smaller limit;
-// CRC-8 frames: good, bit-flipped and truncated writes, reads with LEN, the mode latched per frame.
+// CRC-8 frames: good, bit-flipped, truncated and wrong-LEN writes, the frame verdicts of the
+// independent CRC model, reads with LEN, the mode latched per frame.
 `timescale 1ns / 1ps
 module tb_spi_slave;
   import olive_sync_pkg::*;
@@ -29,6 +30,7 @@ module tb_spi_slave;
   localparam int PER_MILLE = 1000;
   localparam int RANDOM_FRAMES = 700;
   localparam int RANDOM_CRC_FRAMES = 500;
+  localparam int CRC_TRUNCATION_FRAMES = 40;
   localparam string CRC_VECTORS = "tests/cases/olive_sync/spi_crc_vectors.txt";
   localparam int CRC_VECTOR_MAX_BYTES = 64;
 
@@ -168,10 +170,23 @@ module tb_spi_slave;
   int crc_frames_error;
   int crc_frames_dropped;
   int crc_frames_read;
-  int crc_truncations_passed;
   int crc_flips_injected;
   int crc_flips_applied;
   int crc_vectors_checked;
+  // Outcomes as the slaves showed them on their strobes
+  int dut_applies[NUM_DUTS];
+  int dut_drops[NUM_DUTS];
+  int dut_crc_errors[NUM_DUTS];
+  // Truncated CRC write frames: sent, and applied by either slave
+  int crc_truncations_sent;
+  int crc_truncations_matching;  // the last byte kept is the CRC of the bytes before it
+  int crc_truncations_applied;
+  int crc_matching_cuts_applied;  // of those, the cut just before the CRC byte
+  // Frames of the independent model's list with its verdict for MAX_BYTES = 8
+  logic [FRAME_MAX_BITS-1:0] vector_frame_bits[$];
+  int vector_frame_bytes[$];
+  string vector_frame_verdict[$];
+  int crc_frame_vectors_checked;
 
   bit prev_cs_n;
   bit prev_sclk;
@@ -386,7 +401,8 @@ module tb_spi_slave;
     end
   endtask
 
-  // Drop rules with CRC on, in the order of the specification
+  // Drop rules with CRC on, in the order of the specification; a write frame is CMD, LEN,
+  // D0 .. D(LEN-1), CRC
   task automatic close_frame_crc(input int inst);
     int bits;
     int frame_bytes;
@@ -395,6 +411,7 @@ module tb_spi_slave;
     bits = frame_bits_count[inst];
     frame_bytes = bits / BYTE_BITS;
     is_write = (bits > 0) && frame_bit[inst][0];
+    len = (frame_bytes >= 2) ? int'(frame_byte(inst, 1)) : 0;
     cases++;
     if (pin_rises != bits) begin
       report_error(
@@ -410,22 +427,21 @@ module tb_spi_slave;
       if (frame_crc(inst, bits) != 8'h00) begin
         crc_error_due[inst] = clock_count + 1;
         if (inst == DUT_FULL) crc_frames_error++;
-      end else if ((frame_bytes - 2 < 1) || (frame_bytes - 2 > DUT_MAX_BYTES[inst])) begin
+      end else if ((len < 1) || (len > DUT_MAX_BYTES[inst]) || (frame_bytes - 1 != len + 2)) begin
         drop_due[inst] = clock_count + 1;
         if (inst == DUT_FULL) crc_frames_dropped++;
       end else begin
         apply_due[inst]   = clock_count + 1;
         apply_addr[inst]  = frame_addr(inst);
-        apply_count[inst] = frame_bytes - 2;
+        apply_count[inst] = len;
         apply_data[inst]  = '0;
-        for (int byte_index = 0; byte_index < frame_bytes - 2; byte_index++) begin
-          apply_data[inst][BYTE_BITS*byte_index+:BYTE_BITS] = frame_byte(inst, byte_index + 1);
+        for (int byte_index = 0; byte_index < len; byte_index++) begin
+          apply_data[inst][BYTE_BITS*byte_index+:BYTE_BITS] = frame_byte(inst, byte_index + 2);
         end
         busy_open_high[inst] = 1'b1;
         if (inst == DUT_FULL) crc_frames_applied++;
       end
     end else begin
-      len = int'(frame_byte(inst, 1));
       if ((len < 1) || (len > DUT_MAX_BYTES[inst]) || (frame_bytes - 1 != len + 1)) begin
         drop_due[inst] = clock_count + 1;
         if (inst == DUT_FULL) crc_frames_dropped++;
@@ -493,6 +509,9 @@ module tb_spi_slave;
   task automatic check_strobes(input int inst);
     int expected_busy;
     cases++;
+    if (wr_apply[inst] === 1'b1) dut_applies[inst]++;
+    if (drop[inst] === 1'b1) dut_drops[inst]++;
+    if (crc_error[inst] === 1'b1) dut_crc_errors[inst]++;
     if (wr_apply[inst] !== (apply_due[inst] == clock_count)) begin
       report_error(
           $sformatf(
@@ -948,7 +967,88 @@ module tb_spi_slave;
       end
     end
     if (crc_vectors_checked != num_vectors) report_error("CRC vectors: file ended early");
+    read_frame_vectors(file);
     $fclose(file);
+  endtask
+
+  // The frame list after the CRC vectors: verdict, byte count, the bytes
+  task automatic read_frame_vectors(input int file);
+    int num_frames;
+    int num_bytes;
+    int value;
+    string verdict;
+    logic [FRAME_MAX_BITS-1:0] bits;
+    if ($fscanf(file, " frames %d", num_frames) != 1) begin
+      report_error("CRC vectors: no frame count");
+      return;
+    end
+    for (int frame_index = 0; frame_index < num_frames; frame_index++) begin
+      if (($fscanf(
+              file, " %s %d", verdict, num_bytes
+          ) != 2) || (num_bytes < 0) || (num_bytes > MAX_FRAME_BYTES)) begin
+        report_error($sformatf("CRC vectors: unparsed frame %0d", frame_index));
+        return;
+      end
+      if ((verdict != "apply") && (verdict != "crc_error") && (verdict != "drop")
+          && (verdict != "read")) begin
+        report_error($sformatf("CRC vectors: unknown verdict %s in frame %0d", verdict, frame_index
+                     ));
+        return;
+      end
+      bits = '0;
+      for (int byte_index = 0; byte_index < num_bytes; byte_index++) begin
+        if ($fscanf(file, " %h", value) != 1) begin
+          report_error($sformatf("CRC vectors: unparsed byte in frame %0d", frame_index));
+          return;
+        end
+        bits[FRAME_MAX_BITS-1-BYTE_BITS*byte_index-:BYTE_BITS] = 8'(value);
+      end
+      vector_frame_bits.push_back(bits);
+      vector_frame_bytes.push_back(num_bytes);
+      vector_frame_verdict.push_back(verdict);
+    end
+    if (vector_frame_bits.size() == 0) report_error("CRC vectors: empty frame list");
+  endtask
+
+  // What the full slave's strobes showed for the frame just closed, in the model's words
+  function automatic string dut_outcome(input int applies, input int drops, input int crc_errors);
+    if ((applies + drops + crc_errors) > 1) return "several";
+    if (applies == 1) return "apply";
+    if (drops == 1) return "drop";
+    if (crc_errors == 1) return "crc_error";
+    return "read";
+  endfunction
+
+  // Each frame of the independent model's list, sent whole with CRC on: the full slave's outcome
+  // must be the model's verdict (the bench's model checks both slaves clock by clock as well)
+  task automatic test_crc_frame_vectors();
+    int applies;
+    int drops;
+    int crc_errors;
+    string seen;
+    foreach (vector_frame_bits[index]) begin
+      applies = dut_applies[DUT_FULL];
+      drops = dut_drops[DUT_FULL];
+      crc_errors = dut_crc_errors[DUT_FULL];
+      frame(vector_frame_bits[index], BYTE_BITS * vector_frame_bytes[index]);
+      wait_clocks(3);
+      seen = dut_outcome(
+          dut_applies[DUT_FULL] - applies,
+          dut_drops[DUT_FULL] - drops,
+          dut_crc_errors[DUT_FULL] - crc_errors
+      );
+      cases++;
+      crc_frame_vectors_checked++;
+      if (seen != vector_frame_verdict[index]) begin
+        report_error($sformatf(
+                     "CRC frame vector %0d of %0d bytes: the slave shows %s, the model %s",
+                     index,
+                     vector_frame_bytes[index],
+                     seen,
+                     vector_frame_verdict[index]
+                     ));
+      end
+    end
   endtask
 
   // Changes the mode between frames, clear of any frame start
@@ -962,21 +1062,35 @@ module tb_spi_slave;
     return {$urandom, $urandom};
   endfunction
 
-  // Frame bits of a CRC write: CMD, the data bytes and their CRC
+  // Frame bits of a CRC write: CMD, the LEN byte, num_bytes data bytes and the CRC over all of
+  // them; LEN is given apart so that it can disagree with the byte count
   function automatic logic [FRAME_MAX_BITS-1:0] crc_write_bits(
-      input logic [ADDR_W-1:0] addr, input int num_bytes, input logic [8*MAX_FRAME_BYTES-1:0] data);
+      input logic [ADDR_W-1:0] addr, input logic [7:0] len_field, input int num_bytes,
+      input logic [8*MAX_FRAME_BYTES-1:0] data);
     logic [FRAME_MAX_BITS-1:0] bits;
     logic [7:0] crc;
     bits = random_bits();
     bits[FRAME_MAX_BITS-1-:BYTE_BITS] = {1'b1, addr};
-    crc = u_master.crc8_byte(8'hFF, {1'b1, addr});
+    bits[FRAME_MAX_BITS-1-BYTE_BITS-:BYTE_BITS] = len_field;
+    crc = u_master.crc8_byte(u_master.crc8_byte(8'hFF, {1'b1, addr}), len_field);
     for (int byte_index = 0; byte_index < num_bytes; byte_index++) begin
-      bits[FRAME_MAX_BITS-1-BYTE_BITS*(byte_index+1)-:BYTE_BITS] =
+      bits[FRAME_MAX_BITS-1-BYTE_BITS*(byte_index+2)-:BYTE_BITS] =
           data[BYTE_BITS*byte_index+:BYTE_BITS];
       crc = u_master.crc8_byte(crc, data[BYTE_BITS*byte_index+:BYTE_BITS]);
     end
-    bits[FRAME_MAX_BITS-1-BYTE_BITS*(num_bytes+1)-:BYTE_BITS] = crc;
+    bits[FRAME_MAX_BITS-1-BYTE_BITS*(num_bytes+2)-:BYTE_BITS] = crc;
     return bits;
+  endfunction
+
+  // CRC over the first num_bytes bytes of a frame's bits
+  function automatic logic [7:0] bits_crc(input logic [FRAME_MAX_BITS-1:0] bits,
+                                          input int num_bytes);
+    logic [7:0] crc;
+    crc = 8'hFF;
+    for (int index = 0; index < BYTE_BITS * num_bytes; index++) begin
+      crc = model_crc_bit(crc, bits[FRAME_MAX_BITS-1-index]);
+    end
+    return crc;
   endfunction
 
   task automatic crc_read(input int len, input int bytes_after_cmd, input logic [7:0] len_field);
@@ -1006,13 +1120,13 @@ module tb_spi_slave;
         applied_before = crc_frames_applied;
         crc_flips_injected++;
         u_master.write_frame_crc(ADDR_W'(random_address()), num_bytes, random_data(),
-                                 int'($urandom_range(0, BYTE_BITS * (num_bytes + 2) - 1)), -1);
+                                 int'($urandom_range(0, BYTE_BITS * (num_bytes + 3) - 1)), -1);
         wait_clocks(3);
         crc_flips_applied += crc_frames_applied - applied_before;
       end
       4:
       u_master.write_frame_crc(ADDR_W'(random_address()), num_bytes, random_data(), -1,
-                               int'($urandom_range(0, num_bytes + 1)));
+                               int'($urandom_range(0, num_bytes + 2)));
       5, 6: begin
         len = int'($urandom_range(1, SPI_MAX_BYTES_LIMIT));
         crc_read(len, len + 1, 8'(len));
@@ -1028,13 +1142,57 @@ module tb_spi_slave;
     endcase
   endtask
 
+  // Every cut of random CRC write frames at a byte boundary before the CRC byte, in every other
+  // frame built so that the last byte kept is the CRC of the bytes before it (the short frame
+  // passes the CRC check alone): neither slave may apply any of them
+  task automatic test_crc_truncations();
+    logic [ADDR_W-1:0] addr;
+    logic [8*MAX_FRAME_BYTES-1:0] data;
+    logic [FRAME_MAX_BITS-1:0] bits;
+    int num_bytes;
+    int applies_before;
+    int passed;
+    bit matching;
+    for (int trial = 0; trial < CRC_TRUNCATION_FRAMES; trial++) begin
+      num_bytes = int'($urandom_range(1, SPI_MAX_BYTES_LIMIT));
+      for (int kept = 0; kept < num_bytes + 3; kept++) begin
+        addr = ADDR_W'(random_address());
+        data = {random_data(), random_data()};
+        matching = (trial % 2 == 1) && (kept >= 2);
+        applies_before = dut_applies[DUT_FULL] + dut_applies[DUT_SMALL];
+        if (matching) begin
+          bits = crc_write_bits(addr, 8'(num_bytes), num_bytes, data);
+          bits[FRAME_MAX_BITS-1-BYTE_BITS*(kept-1)-:BYTE_BITS] = bits_crc(bits, kept - 1);
+          frame(bits, BYTE_BITS * kept);
+        end else begin
+          u_master.write_frame_crc(addr, num_bytes, data[63:0], -1, kept);
+        end
+        wait_clocks(3);
+        passed = dut_applies[DUT_FULL] + dut_applies[DUT_SMALL] - applies_before;
+        crc_truncations_sent++;
+        crc_truncations_applied += passed;
+        if (matching) crc_truncations_matching++;
+        if (matching && (kept == num_bytes + 2)) crc_matching_cuts_applied += passed;
+        cases++;
+        if (passed != 0) begin
+          report_error($sformatf(
+                       "a CRC write of LEN %0d cut to %0d bytes%s was applied",
+                       num_bytes,
+                       kept,
+                       matching ? " after a byte equal to the CRC before it" : ""
+                       ));
+        end
+      end
+    end
+  endtask
+
   task automatic test_crc_frames();
     logic [8*MAX_FRAME_BYTES-1:0] data;
     logic [FRAME_MAX_BITS-1:0] bits;
-    logic [7:0] prefix_crc;
     logic [7:0] illegal_lens[5] = '{8'd0, 8'd9, 8'd15, 8'd128, 8'd255};
+    logic [7:0] snapshot_crc;
     int applied_before;
-    int error_before;
+    int dropped_before;
     bit snapshot_crc_ok;
     set_speed(MIN_HALF_PERIOD_NS, MIN_GAP_NS, 0);
     set_crc_mode(1'b1);
@@ -1045,7 +1203,7 @@ module tb_spi_slave;
     end
     // A single-bit error anywhere in the frame never reaches the registers
     for (int num_bytes = 1; num_bytes <= SPI_MAX_BYTES_LIMIT; num_bytes++) begin
-      for (int flip_bit = 0; flip_bit < BYTE_BITS * (num_bytes + 2); flip_bit++) begin
+      for (int flip_bit = 0; flip_bit < BYTE_BITS * (num_bytes + 3); flip_bit++) begin
         applied_before = crc_frames_applied;
         crc_flips_injected++;
         u_master.write_frame_crc(ADDR_W'(random_address()), num_bytes, random_data(), flip_bit, -1);
@@ -1055,52 +1213,48 @@ module tb_spi_slave;
     end
     // Cut at every byte boundary before the end, and in the middle of a byte
     for (int num_bytes = 1; num_bytes <= SPI_MAX_BYTES_LIMIT; num_bytes++) begin
-      for (int sent_bytes = 0; sent_bytes <= num_bytes + 1; sent_bytes++) begin
+      for (int sent_bytes = 0; sent_bytes <= num_bytes + 2; sent_bytes++) begin
         u_master.write_frame_crc(ADDR_W'(random_address()), num_bytes, random_data(), -1,
                                  sent_bytes);
       end
       data = {random_data(), random_data()};
-      bits = crc_write_bits(ADDR_W'(random_address()), num_bytes, data);
-      frame(bits, BYTE_BITS * (num_bytes + 2) - int'($urandom_range(1, BYTE_BITS - 1)));
-      frame(bits, BYTE_BITS * (num_bytes + 2) + int'($urandom_range(1, BYTE_BITS - 1)));
+      bits = crc_write_bits(ADDR_W'(random_address()), 8'(num_bytes), num_bytes, data);
+      frame(bits, BYTE_BITS * (num_bytes + 3) - int'($urandom_range(1, BYTE_BITS - 1)));
+      frame(bits, BYTE_BITS * (num_bytes + 3) + int'($urandom_range(1, BYTE_BITS - 1)));
     end
-    // The truncation that passes: the last byte sent equals the CRC of the bytes before it
-    for (int num_bytes = 1; num_bytes < SPI_MAX_BYTES_LIMIT; num_bytes++) begin
+    test_crc_truncations();
+    test_crc_frame_vectors();
+    // Good CRC, LEN outside 1 .. MAX_BYTES with the byte count that LEN asks for: dropped (the
+    // small slave drops LEN 4 .. 8 as well)
+    for (int len = 0; len <= MAX_FRAME_BYTES - 3; len++) begin
+      if ((len >= 1) && (len <= DUT_MAX_BYTES[DUT_SMALL])) continue;
       data = {random_data(), random_data()};
-      bits = crc_write_bits(ADDR_W'(random_address()), num_bytes, data);
-      prefix_crc = u_master.crc8_byte(8'hFF, bits[FRAME_MAX_BITS-1-:BYTE_BITS]);
-      for (int byte_index = 0; byte_index < num_bytes - 1; byte_index++) begin
-        prefix_crc = u_master.crc8_byte(prefix_crc, data[BYTE_BITS*byte_index+:BYTE_BITS]);
-      end
-      data[BYTE_BITS*(num_bytes-1)+:BYTE_BITS] = prefix_crc;
-      bits = crc_write_bits(bits[FRAME_MAX_BITS-2-:ADDR_W], num_bytes, data);
-      applied_before = crc_frames_applied;
-      error_before = crc_frames_error;
-      frame(bits, BYTE_BITS * (num_bytes + 1));
-      wait_clocks(3);
-      crc_truncations_passed += crc_frames_applied - applied_before;
-      cases++;
-      if ((num_bytes > 1) && (crc_frames_applied != applied_before + 1)) begin
-        report_error($sformatf(
-                     "a truncation after a matching byte of %0d was not predicted good", num_bytes
-                     ));
-      end
-      if ((num_bytes == 1) && (crc_frames_error != error_before)) begin
-        report_error("CMD and its CRC alone was predicted a CRC error");
-      end
+      frame(crc_write_bits(ADDR_W'(random_address()), 8'(len), len, data), BYTE_BITS * (len + 3));
     end
-    // Good CRC, data byte count outside 1 .. MAX_BYTES: dropped
-    for (int num_bytes = 0; num_bytes <= MAX_FRAME_BYTES - 2; num_bytes++) begin
-      if ((num_bytes >= 1) && (num_bytes <= DUT_MAX_BYTES[DUT_SMALL])) continue;
-      data = {random_data(), random_data()};
-      frame(crc_write_bits(ADDR_W'(random_address()), num_bytes, data),
-            BYTE_BITS * (num_bytes + 2));
+    // Good CRC, legal LEN, a byte count other than LEN + 2 after CMD: dropped
+    for (int len = 1; len <= SPI_MAX_BYTES_LIMIT; len++) begin
+      for (int num_bytes = 0; num_bytes <= MAX_FRAME_BYTES - 3; num_bytes++) begin
+        if (num_bytes == len) continue;
+        if ((num_bytes > len + 2) && (num_bytes != MAX_FRAME_BYTES - 3)) continue;
+        dropped_before = crc_frames_dropped;
+        data = {random_data(), random_data()};
+        frame(crc_write_bits(ADDR_W'(random_address()), 8'(len), num_bytes, data),
+              BYTE_BITS * (num_bytes + 3));
+        wait_clocks(3);
+        cases++;
+        if (crc_frames_dropped != dropped_before + 1) begin
+          report_error(
+              $sformatf(
+              "LEN %0d with %0d data bytes and a good CRC was not predicted dropped", len, num_bytes
+              ));
+        end
+      end
     end
     // Reads of every LEN, then illegal LEN values and wrong lengths
     for (int len = 1; len <= SPI_MAX_BYTES_LIMIT; len++) begin
       crc_read(len, len + 1, 8'(len));
       u_master.read_frame_crc(ADDR_W'(ADDR_SNAPSHOT_FIRST + len - 1), 8'(len), len + 1, data[63:0],
-                              prefix_crc, snapshot_crc_ok);
+                              snapshot_crc, snapshot_crc_ok);
       cases++;
       if (!snapshot_crc_ok)
         report_error($sformatf("CRC read of the snapshot, LEN %0d: bad CRC", len));
@@ -1174,7 +1328,11 @@ module tb_spi_slave;
     crc_frames_error = 0;
     crc_frames_dropped = 0;
     crc_frames_read = 0;
-    crc_truncations_passed = 0;
+    crc_truncations_sent = 0;
+    crc_truncations_matching = 0;
+    crc_truncations_applied = 0;
+    crc_matching_cuts_applied = 0;
+    crc_frame_vectors_checked = 0;
     crc_flips_injected = 0;
     crc_flips_applied = 0;
     crc_vectors_checked = 0;
@@ -1193,6 +1351,9 @@ module tb_spi_slave;
       snapshot_strobes[inst] = 0;
       frame_bits_count[inst] = 0;
       fetch_late_byte[inst] = -1;
+      dut_applies[inst] = 0;
+      dut_drops[inst] = 0;
+      dut_crc_errors[inst] = 0;
     end
     for (int addr = 0; addr < NUM_ADDRS; addr++) begin
       live_value[addr] = DATA_W'($urandom);
@@ -1223,8 +1384,12 @@ module tb_spi_slave;
              crc_flips_injected, crc_flips_applied);
     $display("FIGURE tb_spi_slave crc_frames applied=%0d crc_error=%0d dropped=%0d read=%0d",
              crc_frames_applied, crc_frames_error, crc_frames_dropped, crc_frames_read);
-    $display("FIGURE tb_spi_slave crc_truncations_passed_as_shorter_frame=%0d",
-             crc_truncations_passed);
+    $display("FIGURE tb_spi_slave crc_truncations_passed_as_shorter_frame=%0d target=0",
+             crc_matching_cuts_applied);
+    $display("FIGURE tb_spi_slave crc_truncations_passed=%0d target=0 truncations=%0d %s=%0d",
+             crc_truncations_applied, crc_truncations_sent, "matching_last_byte",
+             crc_truncations_matching);
+    $display("FIGURE tb_spi_slave crc_frame_vectors_checked=%0d", crc_frame_vectors_checked);
     $display("RESULT tb_spi_slave cases=%0d errors=%0d", cases, errors);
     if (errors == 0) $finish;
     else $fatal(1, "tb_spi_slave: %0d errors", errors);
