@@ -20,8 +20,9 @@ Beyond the bit timing it has what production CAN controllers and safety-rated in
 carry: listen-only and two loopback modes (`Operating modes`_), optional triple sampling
 (`Triple sampling`_), a measurement of the node's own loop delay (`Loop-delay measurement`_),
 synchronization statistics (`Register map`_), and three integrity features against single-event
-upsets and corrupted host transfers (`Integrity`_): a configuration lock, parity on the active
-configuration with a fail-silent transmitter, and CRC-8 on the SPI frames.
+upsets and corrupted host transfers (`Integrity`_): a configuration lock, parity and a
+plausibility check on the active configuration with a fail-silent transmitter and recovery on the
+default set, and CRC-8 on the SPI frames.
 
 Automotive sample-point settings give sporadic bit errors on long harnesses, where loop delay and
 accumulated jitter eat the margin before the sample point ("ARINC 825-2007 airborne CAN protocol",
@@ -105,7 +106,7 @@ port                  dir  width  reset    kind     meaning
 ``o_bus_idle``        out  1      0        level    at least 11 consecutive recessive sample values
 ``o_hs_enabled``      out  1      0        level    at least 10 consecutive recessive sample values
 ``o_irq``             out  1      0        level    any flag set whose mask bit is set
-``o_mode``            out  2      0        level    committed operating mode (``op_mode_e``)
+``o_mode``            out  2      0        level    operating mode in use (``op_mode_e``)
 ====================  ===  =====  =======  =======  ================================================
 
 Parameters
@@ -222,6 +223,14 @@ held in flops (``timing_derived_t``). The per-clock logic is counters, adders an
 multiplies or divides per clock. The longest legal bit is 65 quanta x 255 = 16 575 clocks
 (15-bit position); SJWP is at most 4 080.
 
+The bit-end and quantum-end compares of ``seg_fsm`` are bounded, as a backstop against any value
+the derived set may hold: a position at or beyond ``bit_last`` ends the bit (``>=``, not ``==``),
+a position at or beyond 16 574 (the last clock of the longest legal bit) ends it whatever
+``bit_last`` says, and a prescaler count whose next value is at or beyond P ends the quantum. With
+every legal set these compares give exactly the bits of the table; with any other value bits keep
+ending, so sample points, the sampled-bit stream and the bus-idle count keep running
+(`Recovery on the default set`_).
+
 The table gives the segments in quanta. The segment *register* shows PHASE1 in the sample clock
 itself and PHASE2 from position SP + 1: the sample clock is the boundary between the two.
 
@@ -333,7 +342,8 @@ clocks or more.
 Triple sampling
 ---------------
 
-With SAM set in the active configuration the sampled bit is the majority of three samples of
+With SAM set in the set in use (the active configuration, SAM 0 on the default set of
+`Recovery on the default set`_) the sampled bit is the majority of three samples of
 ``rx_level``: at position SP - 2P (``sam_first_pos``), at SP - P (``sam_second_pos``), and in the
 sample clock SP itself. SP - 2P = (PROP_SEG + PHASE_SEG1 - 1) x P is at least P, so all three lie in
 PROP_SEG or PHASE_SEG1. Both positions are computed by ``cfg`` with the other derived values.
@@ -369,7 +379,8 @@ Bit interface
 * ``o_hard_sync``, ``o_resync``: one clock after the edge clock. A full or limited resync raises
   ``o_resync``; a hard sync raises ``o_hard_sync``; ``ACT_NONE`` raises neither.
 * ``o_bus_idle``, ``o_hs_enabled``: levels from the bus monitor.
-* ``o_mode``: the committed operating mode, from the active-set flop. In LISTEN_ONLY the layer
+* ``o_mode``: the operating mode in use: the committed mode from the active-set flop, and NORMAL
+  while FAIL_SILENT is set (`Recovery on the default set`_). In LISTEN_ONLY the layer
   sends no acknowledge and no error flag; in the loopbacks it acknowledges its own frames.
 
 Bus monitor
@@ -470,8 +481,9 @@ LOOPBACK_INTERNAL   2     the receive filter takes the transmit level instead of
 LOOPBACK_EXTERNAL   3     drives and receives the pins as NORMAL
 ==================  ====  ====================================================================
 
-Codes 4 .. 255 are refused at commit. The committed mode is the output ``o_mode`` and STATUS2 bits
-2..1. The holds act on the flops in the clock after the commit, the first clock of the next bit.
+Codes 4 .. 255 are refused at commit. The committed mode is STATUS2 bits 2..1 and, outside
+FAIL_SILENT, the output ``o_mode``; while FAIL_SILENT is set the mode in use is NORMAL
+(`Recovery on the default set`_). The holds act on the flops in the clock after the commit, the first clock of the next bit.
 
 Configuration
 =============
@@ -567,11 +579,13 @@ CRC-8: polynomial x^8 + x^2 + x + 1 (0x07), initial value 0xFF, bits processed M
 are shifted, no reflection, no final XOR. Its Hamming distance is 4 for codewords up to 127 bits
 (the x + 1 factor catches every odd number of bit errors, and the degree-7 primitive factor gives
 x a period of 127), so every 1-, 2- and 3-bit error in the covered bytes of any frame of this port
-(at most 80 bits: the command, eight data bytes and the CRC byte) is detected. With no final XOR, running the CRC over a message followed by its own CRC byte leaves 0.
+(at most 88 bits: the command, LEN, eight data bytes and the CRC byte, under 127) is detected. With no final XOR, running the CRC over a message followed by its own CRC byte leaves 0.
 
-* Write frame: ``CMD, D0 .. D(n-1), CRC`` with CRC over CMD and the data bytes. The slave runs the
-  CRC over every MOSI bit of the frame; the frame is good when the CRC over all its bytes, the last
-  (the CRC byte) included, is 0. The data byte count is the number of bytes after CMD less one.
+* Write frame: ``CMD, LEN, D0 .. D(LEN-1), CRC`` with CRC over CMD, LEN and the data bytes. The
+  slave runs the CRC over every MOSI bit of the frame; the *residue* is the CRC over all its bytes,
+  the last (the CRC byte) included. The frame is applied only when the residue is 0, its byte count
+  after CMD is exactly LEN + 2 and LEN is 1 .. ``SPI_MAX_BYTES``; it then writes LEN data bytes.
+  Frames without CRC keep the format ``CMD, D0 .. D(n-1)``.
 * Read frame: MOSI carries ``CMD, LEN`` and then don't-care bytes; MISO carries 0x00 during CMD,
   then ``D0 .. D(LEN-1), CRC`` with CRC over CMD and the LEN returned data bytes. D0 goes out
   during the LEN byte (it is fetched when CMD completes, as without CRC), so the slave knows LEN
@@ -584,25 +598,27 @@ x a period of 127), so every 1-, 2- and 3-bit error in the covered bytes of any 
   2. write frame whose CRC over all bytes is not 0: *CRC error*, dropped whole: no register
      changes, SPI_CRC_ERROR_COUNT counts and the flag SPI_CRC_ERROR is set; SPI_DROP_COUNT does not
      count it;
-  3. write frame with a good CRC and a data byte count outside 1 .. ``SPI_MAX_BYTES``, or read frame
-     whose LEN is outside 1 .. ``SPI_MAX_BYTES`` or whose byte count after CMD is not LEN + 1:
-     dropped (SPI_DROPPED, counted).
+  3. write frame with a residue of 0 whose LEN is outside 1 .. ``SPI_MAX_BYTES`` or whose byte
+     count after CMD is not LEN + 2, or read frame whose LEN is outside 1 .. ``SPI_MAX_BYTES`` or
+     whose byte count after CMD is not LEN + 1: dropped (SPI_DROPPED, counted).
 
   A dropped read frame has no side effect besides the count and the flag, as without CRC.
+* A write frame cut short at any byte boundary is refused: cut inside the data or before its CRC
+  byte, it is either a CRC error or, when its last byte happens to equal the CRC of the bytes before
+  it, a frame whose byte count after CMD is below LEN + 2, dropped by rule 3. A cut right after
+  CMD is dropped by rule 1.
 * A bit error in the command's write bit turns a write frame into a read frame, which carries no
-  CRC from the host: it is never applied, and it is counted as a dropped frame (its length does not
-  match its LEN) or reads harmlessly, not counted as a CRC error.
-* A frame cut short at a byte boundary before its CRC byte is caught unless its last byte happens
-  to equal the CRC of the bytes before it: one frame in 256 of such truncations passes as a shorter
-  good frame. The CRC has no length field to catch that case.
+  CRC from the host: it is never applied, and it is dropped (its byte count after CMD is LEN + 2,
+  not LEN + 1), not counted as a CRC error.
 
 Worked examples (computed by ``tests/olive_sync/common/spi_crc8.py``, a Python model independent of
-the RTL):
+the RTL; ``XX`` stands for the CRC byte of the write frame in its format with LEN, to be filled in
+from that model):
 
 ======================================================  ======================================
 frame                                                   bytes
 ======================================================  ======================================
-write the default timing set to 0x08 .. 0x0C            MOSI ``88 05 08 04 03 03 CC``
+write the default timing set to 0x08 .. 0x0C            MOSI ``88 05 05 08 04 03 03 XX``
 read ID (0x00), LEN 1                                   MOSI ``00 01 00``, MISO ``00 5C 44``
 ======================================================  ======================================
 
@@ -727,22 +743,94 @@ bits (``derived_parity``), in the bit orders of ``olive_sync_pkg``.
   the active fields with their stored parity (carried, not recomputed) and the derived values with
   their prepared parity.
 * In every clock ``cfg`` recomputes the parity of the active fields and derived values and compares
-  it with the stored bits. A mismatch in clock f sets FAIL_SILENT from clock f + 1 (``o_fail_silent``,
-  STATUS2 bit 0) and raises ``o_config_fault_set`` in clock f + 1, the event of the sticky flag
-  CONFIG_FAULT; the flag reads 1 and ``o_irq`` rises (when IRQ_MASK2 bit 2 is set) from clock f + 2.
+  it with the stored bits, and checks the active set for plausibility (`Plausibility of the active
+  configuration`_). A *configuration fault now* is a parity mismatch or a failed plausibility check.
+  A fault now in clock f sets FAIL_SILENT from clock f + 1 (``o_fail_silent``, STATUS2 bit 0) and
+  raises ``o_config_fault_set`` in clock f + 1, the event of the sticky flag CONFIG_FAULT; the flag
+  reads 1 and ``o_irq`` rises (when IRQ_MASK2 bit 2 is set) from clock f + 2.
 * While FAIL_SILENT is set, ``tx_ctrl`` holds the transmit level and ``o_can_tx`` recessive
-  (from clock f + 2); reception, synchronization, sampling and the diagnostics run on with whatever
-  the active set holds. FAIL_SILENT clears at the end of the clock of the next accepted commit (the
-  host rewrites the shadow, and the commit follows at the idle bit boundary as always) or by reset.
-  A refused commit leaves it set. An accepted commit in the clock of a mismatch clears it and raises
-  no CONFIG_FAULT: the commit replaces the whole active set, the mismatching values included. The
-  flag rises once per fault; a mismatch that persists does not set it again after a clear.
-* An upset that leaves the active set unable to reach its sample point (for example one that moves
-  SP beyond the bit end) also stops the bus-idle count, so no commit can follow: reset is then the
-  only recovery. The node stays fail-silent meanwhile.
+  (from clock f + 2: the pin is recessive from the second clock after the upset's first clock), and
+  the timing units run on the default set (`Recovery on the default set`_). FAIL_SILENT clears at
+  the end of the clock of the next accepted commit (the host rewrites the shadow, and the commit
+  follows at the idle bit boundary as always) or by reset. A refused commit leaves it set. An
+  accepted commit in the clock of a fault now clears it and raises no CONFIG_FAULT: the commit
+  replaces the whole active set, the faulty values included. The flag rises once per fault; a
+  fault that persists does not set it again after a clear.
 
-Fault injection in the tests flips bits of these flops by name, from the testbench (a simulation
-force on the flop, outside the design): in ``cfg`` ``active_r`` (``timing_t``), ``active_mode_r``
+Plausibility of the active configuration
+----------------------------------------
+
+Parity catches every odd number of flipped bits in one value, and no even number. In every clock
+``cfg`` also checks the active flops against the relations that every accepted set satisfies, with
+compares, additions and constant shifts only (P here is the derived prescaler, which the check
+requires to equal the PRESCALER field; the sums are formed one bit wider than their terms, so none
+wraps):
+
+====  ===============================================  =========================================
+row   the active set is plausible when                 it holds for every accepted set because
+====  ===============================================  =========================================
+1     1 <= PRESCALER <= 255, 1 <= PROP_SEG <= 32,      the legal ranges of `Configuration`_
+      1 <= PHASE_SEG1 <= 16, 2 <= PHASE_SEG2 <= 16,
+      1 <= SJW <= 16
+2     SJW <= PHASE_SEG2                                the refusal rule
+3     MODE <= 3 and SAM <= 1                           the legal codes
+4     derived prescaler = PRESCALER                    it is copied at preparation
+5     2P <= ``ps1_start``                              PROP_SEG >= 1
+6     ``ps1_start`` + P <= ``sp_pos``                  PHASE_SEG1 >= 1
+7     P <= ``sam_first_pos``                           PROP_SEG + PHASE_SEG1 - 1 >= 1
+8     ``sam_first_pos`` + P = ``sam_second_pos``       their definitions
+9     ``sam_second_pos`` + P = ``sp_pos``              their definitions
+10    ``sp_pos`` + 2P <= ``bit_last`` + 1              PHASE_SEG2 >= 2
+11    ``bit_last`` <= 16 574                           the longest legal bit
+12    P <= ``sjw_clks``                                SJW >= 1
+13    ``sp_pos`` + ``sjw_clks`` <= ``bit_last`` + 1    SJW <= PHASE_SEG2
+====  ===============================================  =========================================
+
+``ps1_start`` is not ordered against the triple-sampling positions (with PHASE_SEG1 = 1 or 2,
+``sam_first_pos`` lies at or before it), so rows 5 to 7 bound it from both sides instead. Rows 8
+and 9 are exact: any change of ``sam_first_pos``, ``sam_second_pos`` or ``sp_pos`` alone, an even
+number of flipped bits included, fails one of them, and so does any change of the derived
+prescaler (row 4). An even number of flips in a field is caught when it leaves the field's range
+or breaks row 2 or 3; in ``ps1_start``, ``bit_last`` or ``sjw_clks`` when it breaks an order or a
+bound. The check cannot tell whether a position is the right multiple of P (that would need a
+multiply): an even number of flips that keeps every relation passes it (`Known limits`_).
+
+The check is made on the active flops in the same clock as the parity compare (clock f above);
+its result goes only to the FAIL_SILENT flop and the fault event, never to the position compares
+of that clock, so its path runs from the active flops through one 16-bit addition and compare per
+row and the AND of the rows to a flop.
+
+Recovery on the default set
+---------------------------
+
+An upset must never need a reset to recover in an avionics part. While FAIL_SILENT is set the
+timing units therefore run on the *default set*: the top-level parameters PRESCALER, PROP_SEG,
+PHASE_SEG1, PHASE_SEG2 and SJW with their derived values computed at elaboration, mode NORMAL and
+SAM 0 (the reset values of the active set). That set is legal by construction (an illegal
+parameter set stops elaboration), so it is always reachable, and the node never transmits while it
+runs on it, because FAIL_SILENT holds ``o_can_tx`` recessive.
+
+* The selection is made by the FAIL_SILENT flop: the default set is in use from clock f + 1 to the
+  clock of the accepted commit that clears FAIL_SILENT, both included. In clock f itself the units
+  still see the hit values; the bounded compares of `Segments and positions`_ keep that one clock
+  harmless. Selecting on the flop keeps the parity and plausibility logic off the per-clock
+  position path; the selection adds one 2:1 multiplexer level behind flops.
+* Units on the default set: ``rx_filter`` (prescaler and the internal-loopback selection),
+  ``seg_fsm`` and ``resync`` (derived values, SAM), ``tx_ctrl`` (prescaler and mode) and the
+  output ``o_mode``. ``bus_mon`` counts the sample values of the default timing.
+* The active flops keep what they hold: ACTIVE_PRESCALER .. ACTIVE_SAM (0x10 .. 0x16) and STATUS2
+  bits 3..1 read the flops, so the host sees what was hit, until the next accepted commit or reset.
+* A change into the default set in the middle of a bit moves the position compares to the default
+  values: a position at or beyond the default ``bit_last`` ends that bit at once. From the next bit
+  start every bit is a default bit; sample points come, the bus-idle count runs, and the next
+  accepted commit (the host writes the shadow, the commit follows at the end of a default bit on
+  an idle bus) loads the new active set, clears FAIL_SILENT and ends the default set in the same
+  clock edge: the next bit is the first with the new timing and mode.
+* An undetected upset (one that keeps parity and every plausibility relation) runs on the hit
+  values as before; the bounded compares still end every bit.
+
+Fault injection in the tests flips bits of the configuration flops by name, from the testbench (a
+simulation force on the flop, outside the design): in ``cfg`` ``active_r`` (``timing_t``), ``active_mode_r``
 (``mode_cfg_t``), ``field_parity_r``, ``derived_r`` (``timing_derived_t``) and ``derived_parity_r``;
 in ``regs`` ``shadow_r`` (``timing_t``), ``shadow_mode_r`` (``mode_cfg_t``) and ``shadow_parity_r``.
 
@@ -762,7 +850,7 @@ bit on an idle bus; ``o_irq`` equals the OR of both flag registers masked; ``o_c
 recessive in LISTEN_ONLY, LOOPBACK_INTERNAL and FAIL_SILENT; the prescaler changes only while the
 receive filter is quiet. Assertions whose invariant assumes an
 intact configuration are disabled while ``cfg`` reports a configuration fault (``o_config_fault``:
-a parity mismatch now, or FAIL_SILENT).
+a configuration fault now, or FAIL_SILENT).
 
 Unit interfaces
 ===============
@@ -773,9 +861,9 @@ All units have ``i_clk`` and ``i_rst_n``. Types are from ``olive_sync_pkg``.
 RESET_LEVEL).
 
 ``olive_sync_rx_filter``: in ``i_rx_sync``, ``i_tx_level`` (transmit level of ``tx_ctrl``),
-``i_loopback`` (active mode is LOOPBACK_INTERNAL: filter ``i_tx_level`` instead of ``i_rx_sync``),
-``i_prescaler [7:0]``, ``i_config_fault`` (assertions only); out ``o_rx_level`` (flop, reset
-1), ``o_rx_fall`` (flop strobe, first
+``i_loopback`` (mode in use is LOOPBACK_INTERNAL: filter ``i_tx_level`` instead of ``i_rx_sync``),
+``i_prescaler [7:0]`` (prescaler of the set in use), ``i_config_fault`` (assertions only); out
+``o_rx_level`` (flop, reset 1), ``o_rx_fall`` (flop strobe, first
 dominant clock of ``o_rx_level``), ``o_pending`` (count non-zero).
 
 ``olive_sync_resync``: in ``i_rx_fall``, ``i_position [POS_W-1:0]``, ``i_segment``,
@@ -785,8 +873,9 @@ dominant clock of ``o_rx_level``), ``o_pending`` (count non-zero).
 ``o_resync`` (flop strobes), ``o_limited`` (flop strobe), ``o_phase_valid`` (flop strobe) with
 ``o_phase_error [PHASE_W-1:0]`` (flop, signed).
 
-``olive_sync_seg_fsm``: in ``i_derived``, ``i_action``, ``i_rx_level``, ``i_sam`` (active triple
-sampling), ``i_config_fault`` (assertions only); out ``o_position`` and ``o_segment`` (flops),
+``olive_sync_seg_fsm``: in ``i_derived`` (derived values in use), ``i_action``, ``i_rx_level``,
+``i_sam`` (triple sampling in use), ``i_config_fault`` (assertions only); out ``o_position`` and
+``o_segment`` (flops),
 ``o_sample_now``, ``o_sample_value`` and ``o_bit_end`` (combinational), ``o_tx_point``,
 ``o_sample_point`` (flop strobes), ``o_sampled_bit`` (flop, reset 1). Reset: position 0, segment
 SEG_SYNC, both triple-sampling marks clear, so the first clock after reset is a bit start.
@@ -797,7 +886,8 @@ sample clock), ``i_rx_level`` (for the dominant timeout); out ``o_hs_enable``, `
 
 ``olive_sync_tx_ctrl #(DOM_TIMEOUT_CLKS)``: in ``i_tx_point`` (``o_tx_point`` of ``seg_fsm``),
 ``i_tx_bit``, ``i_tx_enable``, ``i_sample_now``, ``i_sample_value``, ``i_rx_fall``, ``i_segment``,
-``i_prescaler [7:0]``, ``i_mode`` (``op_mode_e``), ``i_fail_silent``; out ``o_can_tx`` (pin flop,
+``i_prescaler [7:0]`` and ``i_mode`` (``op_mode_e``) of the set in use, ``i_fail_silent``; out
+``o_can_tx`` (pin flop,
 reset 1), ``o_tx_level`` (transmit-level flop, reset 1), ``o_bit_error`` (flop strobe),
 ``o_tx_timeout_set`` (flop strobe), ``o_tx_released`` (flop level), ``o_loop_valid`` (flop strobe)
 with ``o_loop_delay [15:0]`` (flop), ``o_loop_late`` (flop strobe, only with ``o_loop_valid``).
@@ -824,9 +914,11 @@ changes), ``o_spi_crc_enable`` (CONTROL.SPI_CRC_EN), ``o_irq`` (flop).
 ``i_spi_busy``, ``i_rx_pending``, ``i_rx_level``; out ``o_active`` (``timing_t``),
 ``o_active_mode`` (``mode_cfg_t``) and ``o_derived`` (``timing_derived_t``) (flops), ``o_mode``
 (``op_mode_e``, low bits of the active mode flop), ``o_sam`` (bit 0 of the active SAM flop),
+``o_run_derived`` (``timing_derived_t``), ``o_run_mode`` (``op_mode_e``) and ``o_run_sam``: the
+set in use by the timing units, the active flops or the default set while FAIL_SILENT is set,
 ``o_pending``, ``o_shadow_valid``, ``o_commit``, ``o_refused`` (flop strobes), ``o_fail_silent``
-(flop), ``o_config_fault_set`` (flop strobe), ``o_config_fault`` (combinational: a parity mismatch
-now, or FAIL_SILENT).
+(flop), ``o_config_fault_set`` (flop strobe), ``o_config_fault`` (combinational: a configuration
+fault now, or FAIL_SILENT).
 
 Targets
 =======
@@ -863,10 +955,13 @@ Known limits
 * A glitch within one quantum after a real edge moves the sample point by up to one quantum
   (`Receive path and the glitch rule`_).
 * If the bus never goes idle for 11 bits, a shadow write never takes effect.
-* A truncation of a CRC-protected write frame at a byte boundary passes one time in 256
-  (`CRC-protected frames`_).
-* An upset that stops the sample points leaves reset as the only way out of FAIL_SILENT
-  (`Parity on the active configuration`_).
+* An upset of an even number of bits that keeps parity and every plausibility relation (for
+  example two flipped bits of ``bit_last`` that keep it in order) is not detected; the node runs on
+  the hit values, and the bounded compares still end every bit
+  (`Plausibility of the active configuration`_).
+* On the default set the bus-idle count runs at the default bit rate. When the network runs at
+  another rate, a long enough recessive run inside another node's frame can pass for 11 idle
+  default bits, so the repairing commit can fall inside a frame (`Recovery on the default set`_).
 * With SAM set and SJW <= 2, a lengthening late in PHASE_SEG1 can leave a bit with the sample-clock
   value alone (`Triple sampling`_).
 * The bit-stream layer must present ``i_tx_bit`` within one clock of ``o_sample_point`` in the worst
