@@ -618,7 +618,7 @@ from that model):
 ======================================================  ======================================
 frame                                                   bytes
 ======================================================  ======================================
-write the default timing set to 0x08 .. 0x0C            MOSI ``88 05 05 08 04 03 03 XX``
+write the default timing set to 0x08 .. 0x0C            MOSI ``88 05 05 08 04 03 03 69``
 read ID (0x00), LEN 1                                   MOSI ``00 01 00``, MISO ``00 5C 44``
 ======================================================  ======================================
 
