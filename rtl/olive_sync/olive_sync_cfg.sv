@@ -1,6 +1,7 @@
 // Shadow-to-active transfer of the configuration: the shadow set's derived values from a sequential
 // shift-and-add multiplier and their parity, the legality and parity check, the commit at the end
-// of a bit on an idle bus, and the parity watch on the active set with its fail-silent state.
+// of a bit on an idle bus, the parity and plausibility watch on the active set with its fail-silent
+// state, and the set the timing units run on (the active set, or the default set while fail-silent).
 module olive_sync_cfg
   import olive_sync_pkg::*;
 #(
@@ -26,6 +27,9 @@ module olive_sync_cfg
     output timing_derived_t                      o_derived,
     output op_mode_e                             o_mode,
     output logic                                 o_sam,
+    output timing_derived_t                      o_run_derived,
+    output op_mode_e                             o_run_mode,
+    output logic                                 o_run_sam,
     output logic                                 o_pending,
     output logic                                 o_shadow_valid,
     output logic                                 o_commit,
@@ -46,8 +50,16 @@ module olive_sync_cfg
   );
   localparam logic [DERIVED_PARITY_W-1:0] DERIVED_PARITY_RESET = derived_parity(DERIVED_RESET);
 
+  // The default set the timing units run on while fail-silent: the reset values, computed here
+  localparam timing_derived_t DERIVED_DEFAULT = DERIVED_RESET;
+  localparam op_mode_e MODE_DEFAULT = MODE_NORMAL;
+  localparam logic SAM_DEFAULT = 1'b0;
+
   if (!timing_params_legal(PRESCALER, PROP_SEG, PHASE_SEG1, PHASE_SEG2, SJW)) begin : g_bad_timing
     $error("olive_sync_cfg: illegal timing parameters");
+  end
+  if (!timing_plausible(ACTIVE_RESET, MODE_CFG_RESET, DERIVED_RESET)) begin : g_bad_default
+    $error("olive_sync_cfg: the default set fails its own plausibility check");
   end
 
   // One multiplier bit per step, MSB first: acc = 2 x acc + (bit ? multiplicand : 0)
@@ -123,6 +135,8 @@ module olive_sync_cfg
   logic            [  FIELD_PARITY_W-1:0] active_parity_now;
   logic            [DERIVED_PARITY_W-1:0] derived_parity_now;
   logic                                   parity_mismatch;
+  logic                                   active_plausible;
+  logic                                   fault_now;
   logic                                   fail_silent_r;
   logic                                   fail_silent_nxt;
   logic                                   fault_set_r;
@@ -227,11 +241,15 @@ module olive_sync_cfg
   assign parity_mismatch = (active_parity_now != field_parity_r) ||
       (derived_parity_now != derived_parity_r);
 
-  // Fail-silent is entered on a mismatch and left only by an accepted commit, which replaces the
-  // whole active set (the mismatching set of the commit clock included); the fault event marks
-  // its rise
-  assign fail_silent_nxt = !commit_accept && (fail_silent_r || parity_mismatch);
-  assign fault_set_nxt = !commit_accept && !fail_silent_r && parity_mismatch;
+  // Parity misses an even number of flips in one value; the plausibility check catches those that
+  // break a range, an order or an exact relation. Its result feeds only the fail-silent flop.
+  assign active_plausible = timing_plausible(active_r, active_mode_r, derived_r);
+  assign fault_now = parity_mismatch || !active_plausible;
+
+  // Fail-silent is entered on a fault and left only by an accepted commit, which replaces the
+  // whole active set (the faulty set of the commit clock included); the fault event marks its rise
+  assign fail_silent_nxt = !commit_accept && (fail_silent_r || fault_now);
+  assign fault_set_nxt = !commit_accept && !fail_silent_r && fault_now;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -302,13 +320,18 @@ module olive_sync_cfg
   assign o_derived = derived_r;
   assign o_mode = op_mode_e'(active_mode_r.mode[$bits(op_mode_e)-1:0]);
   assign o_sam = active_mode_r.sam[0];
+  // Selected by the fail-silent flop, so the checks stay off the per-clock position path; the
+  // active flops keep the hit values for the register map
+  assign o_run_derived = fail_silent_r ? DERIVED_DEFAULT : derived_r;
+  assign o_run_mode = fail_silent_r ? MODE_DEFAULT : o_mode;
+  assign o_run_sam = fail_silent_r ? SAM_DEFAULT : o_sam;
   assign o_pending = pending_r;
   assign o_shadow_valid = shadow_legal;
   assign o_commit = commit_r;
   assign o_refused = refused_r;
   assign o_fail_silent = fail_silent_r;
   assign o_config_fault_set = fault_set_r;
-  assign o_config_fault = parity_mismatch || fail_silent_r;
+  assign o_config_fault = fault_now || fail_silent_r;
 
   // Assertions
 
@@ -432,6 +455,37 @@ module olive_sync_cfg
   ) |-> (o_config_fault_set == (o_fail_silent && !$past(
       o_fail_silent
   ))));
+
+  // While fail-silent the timing units see the default set, from the clock after the fault
+  a_fail_silent_runs_default :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_fail_silent |-> (o_run_derived == DERIVED_DEFAULT) && (o_run_mode == MODE_DEFAULT) &&
+      (o_run_sam == SAM_DEFAULT));
+
+  a_fault_runs_default :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fault_now && !commit_accept |=> (o_run_derived == DERIVED_DEFAULT) &&
+      (o_run_mode == MODE_DEFAULT) && (o_run_sam == SAM_DEFAULT));
+
+  // Outside fail-silent the timing units see the active set
+  a_intact_runs_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !o_fail_silent |-> (o_run_derived == o_derived) && (o_run_mode == o_mode) &&
+      (o_run_sam == o_sam));
+
+  // The default set is in use with a bit no longer than the longest legal bit
+  a_default_bit_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_fail_silent |-> (o_run_derived.bit_last <= POS_LAST_MAX));
+
+  // A set the commit accepted passes the check: it never fires without an upset
+  a_commit_plausible :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_commit && !parity_mismatch |-> active_plausible);
+
+  // An accepted commit clears fail-silent and leaves the default set
+  a_commit_clears_fail_silent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_accept |=> !o_fail_silent);
 
   // Fail-silent is left only by an accepted commit, and a refusal leaves it set
   a_fail_silent_exit :

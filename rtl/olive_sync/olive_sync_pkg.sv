@@ -29,6 +29,11 @@ package olive_sync_pkg;
   localparam int SJW_MIN = 1;
   localparam int SJW_MAX = 16;
 
+  // The longest legal bit in clocks and its last position: no bit runs beyond it, whatever the
+  // derived values say
+  localparam int BIT_CLKS_MAX = PRESCALER_MAX * (1 + PROP_SEG_MAX + PHASE_SEG1_MAX + PHASE_SEG2_MAX);
+  localparam logic [POS_W-1:0] POS_LAST_MAX = POS_W'(BIT_CLKS_MAX - 1);
+
   // Defaults: the 500 kbit/s set, 125 ns quantum, 16 quanta, sample point 81.25 %
   localparam int DEFAULT_PRESCALER = 5;
   localparam int DEFAULT_PROP_SEG = 8;
@@ -254,6 +259,44 @@ package olive_sync_pkg;
 
   function automatic logic mode_cfg_is_legal(input mode_cfg_t mode_cfg);
     return (int'(mode_cfg.mode) <= MODE_MAX) && (int'(mode_cfg.sam) <= SAM_MAX);
+  endfunction
+
+  // Plausibility of an active set: the relations every accepted set satisfies, by compares,
+  // additions and constant shifts only. The sums are one bit wider than their terms, so none wraps.
+  // It cannot tell whether a position is the right multiple of the prescaler.
+  localparam int PLAUSIBLE_W = POS_W + 1;
+
+  function automatic logic timing_plausible(input timing_t timing, input mode_cfg_t mode_cfg,
+                                            input timing_derived_t derived);
+    logic [PLAUSIBLE_W-1:0] quantum;
+    logic [PLAUSIBLE_W-1:0] two_quanta;
+    logic [PLAUSIBLE_W-1:0] ps1_start;
+    logic [PLAUSIBLE_W-1:0] sp_pos;
+    logic [PLAUSIBLE_W-1:0] bit_end;
+    logic [PLAUSIBLE_W-1:0] sjw_clks;
+    logic [PLAUSIBLE_W-1:0] sam_first;
+    logic [PLAUSIBLE_W-1:0] sam_second;
+    logic order_ok;
+    quantum = PLAUSIBLE_W'(derived.prescaler);
+    two_quanta = {quantum[PLAUSIBLE_W-2:0], 1'b0};
+    ps1_start = PLAUSIBLE_W'(derived.ps1_start);
+    sp_pos = PLAUSIBLE_W'(derived.sp_pos);
+    // N = bit_last + 1, compared instead of bit_last so that no term needs a subtraction
+    bit_end = PLAUSIBLE_W'(derived.bit_last) + PLAUSIBLE_W'(1);
+    sjw_clks = PLAUSIBLE_W'(derived.sjw_clks);
+    sam_first = PLAUSIBLE_W'(derived.sam_first_pos);
+    sam_second = PLAUSIBLE_W'(derived.sam_second_pos);
+    order_ok = (derived.prescaler == timing.prescaler)
+             && (two_quanta <= ps1_start)
+             && ((ps1_start + quantum) <= sp_pos)
+             && (quantum <= sam_first)
+             && ((sam_first + quantum) == sam_second)
+             && ((sam_second + quantum) == sp_pos)
+             && ((sp_pos + two_quanta) <= bit_end)
+             && (derived.bit_last <= POS_LAST_MAX)
+             && (quantum <= sjw_clks)
+             && ((sp_pos + sjw_clks) <= bit_end);
+    return timing_is_legal(timing) && mode_cfg_is_legal(mode_cfg) && order_ok;
   endfunction
 
   function automatic logic field_parity(input logic [FIELD_W-1:0] value);

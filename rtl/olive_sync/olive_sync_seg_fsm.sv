@@ -81,9 +81,11 @@ module olive_sync_seg_fsm
     // c + 1 + SJWP equals N exactly when c + SJWP equals N - 1: the shortened bit ends here
     shorten_to_zero = (shorten_sum == i_derived.bit_last);
     shorten_position = shorten_to_zero ? POS_ZERO : (position_inc + i_derived.sjw_clks);
-    at_bit_last = (position_r == i_derived.bit_last);
+    // Bounded compares: with a legal set they equal the exact ones, and with any other value a
+    // bit still ends, at bit_last or at the last clock of the longest legal bit
+    at_bit_last = (position_r >= i_derived.bit_last) || (position_r >= POS_LAST_MAX);
     quantum_count_inc = quantum_count_r + COUNT_ONE;
-    quantum_last = (quantum_count_inc == i_derived.prescaler);
+    quantum_last = (quantum_count_inc >= i_derived.prescaler);
     prescaler_is_one = (i_derived.prescaler == COUNT_ONE);
     // The clock after a realigned position 0 is the second clock of its quantum
     count_after_zero = prescaler_is_one ? COUNT_ZERO : COUNT_ONE;
@@ -249,6 +251,53 @@ module olive_sync_seg_fsm
       awaiting_sample_r <= 1'b0;
     end
   end
+
+  // Clocks since the bit started, for the bound on the bit length: a realign makes the edge clock
+  // position 0, so the clock after it is the second of the bit
+  localparam int BIT_CLOCKS_W = POS_W + 1;
+  localparam int LENGTHEN_CLKS_MAX = SJW_MAX * PRESCALER_MAX;
+  logic [BIT_CLOCKS_W-1:0] bit_clocks_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bit_clocks_r <= '0;
+    end else if (realign) begin
+      bit_clocks_r <= BIT_CLOCKS_W'(1);
+    end else if (position_nxt == POS_ZERO) begin
+      bit_clocks_r <= '0;
+    end else if (bit_clocks_r != '1) begin
+      bit_clocks_r <= bit_clocks_r + BIT_CLOCKS_W'(1);
+    end
+  end
+
+  // A position at or beyond the last clock of the longest legal bit ends the bit, whatever the
+  // derived values hold
+  a_bit_end_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (position_r >= POS_LAST_MAX) && (i_action == ACT_NONE) |=> position_r == POS_ZERO)
+  else $error("seg_fsm: the bit runs beyond the longest legal bit");
+
+  // Only a shortening computed from hit values can step past that clock, and the next step ends
+  // the bit
+  a_position_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && (position_r > POS_LAST_MAX) |-> $past(
+      i_action == ACT_SHORTEN
+  ))
+  else $error("seg_fsm: position beyond the longest legal bit");
+
+  // A bit is never longer than the longest legal bit and one legal lengthening
+  a_bit_length_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_config_fault)
+    int'(bit_clocks_r) < BIT_CLKS_MAX + LENGTHEN_CLKS_MAX)
+  else $error("seg_fsm: bit longer than the longest legal bit");
+
+  // A prescaler count whose next value reaches the prescaler ends the quantum
+  a_quantum_end_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_action == ACT_NONE) && !at_bit_last && (quantum_count_inc >= i_derived.prescaler)
+    |=> quantum_count_r == COUNT_ZERO)
+  else $error("seg_fsm: quantum not ended at the prescaler");
 
   a_position_below_n :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_config_fault)

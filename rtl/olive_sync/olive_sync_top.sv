@@ -95,11 +95,14 @@ module olive_sync_top
   timing_t shadow;
   timing_t active;
   timing_derived_t derived;
+  timing_derived_t run_derived;
   mode_cfg_t shadow_mode;
   mode_cfg_t active_mode;
   logic [FIELD_PARITY_W-1:0] shadow_parity;
   op_mode_e mode;
   logic sam;
+  op_mode_e run_mode;
+  logic run_sam;
   logic loopback_internal;
   logic fail_silent;
   logic config_fault_set;
@@ -160,8 +163,9 @@ module olive_sync_top
       .o_sync (mosi_sync)
   );
 
-  // Internal loopback feeds the filter from the transmit level, behind the pin synchronizer
-  assign loopback_internal = (mode == MODE_LOOPBACK_INTERNAL);
+  // Internal loopback feeds the filter from the transmit level, behind the pin synchronizer. The
+  // timing units run on the set in use: the active set, or the default set while fail-silent.
+  assign loopback_internal = (run_mode == MODE_LOOPBACK_INTERNAL);
 
   olive_sync_rx_filter u_rx_filter (
       .i_clk         (i_clk),
@@ -169,7 +173,7 @@ module olive_sync_top
       .i_rx_sync     (rx_sync),
       .i_tx_level    (tx_level),
       .i_loopback    (loopback_internal),
-      .i_prescaler   (active.prescaler),
+      .i_prescaler   (run_derived.prescaler),
       .i_config_fault(config_fault),
       .o_rx_level    (rx_level),
       .o_rx_fall     (rx_fall),
@@ -186,7 +190,7 @@ module olive_sync_top
       .i_sample_now  (sample_now),
       .i_hs_enable   (hs_enable),
       .i_tx_dominant (tx_dominant),
-      .i_derived     (derived),
+      .i_derived     (run_derived),
       .i_config_fault(config_fault),
       .o_action      (action),
       .o_hard_sync   (hard_sync),
@@ -199,10 +203,10 @@ module olive_sync_top
   olive_sync_seg_fsm u_seg_fsm (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_derived     (derived),
+      .i_derived     (run_derived),
       .i_action      (action),
       .i_rx_level    (rx_level),
-      .i_sam         (sam),
+      .i_sam         (run_sam),
       .i_config_fault(config_fault),
       .o_position    (position),
       .o_segment     (segment),
@@ -240,8 +244,8 @@ module olive_sync_top
       .i_sample_value  (sample_value),
       .i_rx_fall       (rx_fall),
       .i_segment       (segment),
-      .i_prescaler     (active.prescaler),
-      .i_mode          (mode),
+      .i_prescaler     (run_derived.prescaler),
+      .i_mode          (run_mode),
       .i_fail_silent   (fail_silent),
       .o_can_tx        (can_tx),
       .o_tx_level      (tx_level),
@@ -353,6 +357,9 @@ module olive_sync_top
       .o_derived         (derived),
       .o_mode            (mode),
       .o_sam             (sam),
+      .o_run_derived     (run_derived),
+      .o_run_mode        (run_mode),
+      .o_run_sam         (run_sam),
       .o_pending         (shadow_pending),
       .o_shadow_valid    (shadow_valid),
       .o_commit          (cfg_commit),
@@ -374,14 +381,14 @@ module olive_sync_top
   assign o_bus_idle = bus_idle;
   assign o_hs_enabled = hs_enable;
   assign o_irq = irq;
-  assign o_mode = mode;
+  assign o_mode = run_mode;
 
   // Assertions: invariants that span units, seen at the pins and the unit boundaries
 `ifndef SYNTHESIS
   logic mode_holds_pin;
   logic awaiting_sample_r;
 
-  assign mode_holds_pin = (mode == MODE_LISTEN_ONLY) || (mode == MODE_LOOPBACK_INTERNAL);
+  assign mode_holds_pin = (run_mode == MODE_LISTEN_ONLY) || (run_mode == MODE_LOOPBACK_INTERNAL);
 
   // Set by a transmit point, cleared by the sample point of that bit
   always_ff @(posedge i_clk) begin
@@ -445,7 +452,7 @@ module olive_sync_top
   // No bit error is flagged in listen-only
   a_top_no_bit_error_listen : assert property (
     @(posedge i_clk) disable iff (!i_rst_n)
-    $past(i_rst_n) && ($past(mode) == MODE_LISTEN_ONLY) |-> !o_bit_error);
+    $past(i_rst_n) && ($past(run_mode) == MODE_LISTEN_ONLY) |-> !o_bit_error);
 
   // The interrupt pin is exactly the OR of both flag registers under their masks
   a_top_irq_is_masked_flags : assert property (
@@ -455,7 +462,16 @@ module olive_sync_top
   // The prescaler changes only while the receive filter is quiet (a commit condition)
   a_top_prescaler_changes_quiet : assert property (
     @(posedge i_clk) disable iff (!i_rst_n || config_fault)
-    rx_pending |=> $stable(active.prescaler) || !rx_pending);
+    rx_pending |=> $stable(run_derived.prescaler) || !rx_pending);
+
+  // Outside fail-silent the timing units run on the active set, inside it on the default set
+  a_top_run_active : assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    !fail_silent |-> (run_derived == derived) && (run_mode == mode) && (run_sam == sam));
+
+  a_top_run_default : assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    fail_silent |-> (run_mode == MODE_NORMAL) && !run_sam);
 
   // A loop-delay record needs a pin the node drives
   a_top_loop_needs_pin : assert property (
