@@ -37,15 +37,17 @@ module olive_sync_spi_slave
   localparam logic [BIT_CNT_W-1:0] BIT_CNT_LAST = BIT_CNT_W'(DATA_W - 1);
 
   // Count of the bytes after the command, saturating one above the largest legal count so that an
-  // over-long frame stays visible: MAX_BYTES data bytes, plus the CRC byte in the CRC format
+  // over-long frame stays visible: MAX_BYTES data bytes, plus LEN and the CRC byte of a CRC-format
+  // write frame (a CRC-format read frame has LEN and MAX_BYTES don't-care bytes at most)
   localparam int COUNT_W = 4;
   localparam logic [COUNT_W-1:0] COUNT_ZERO = '0;
   localparam logic [COUNT_W-1:0] COUNT_STEP = COUNT_W'(1);
   localparam logic [COUNT_W-1:0] COUNT_MAX = COUNT_W'(MAX_BYTES);
   localparam logic [COUNT_W-1:0] COUNT_SAT = COUNT_W'(MAX_BYTES + 1);
-  localparam logic [COUNT_W-1:0] COUNT_CRC_MIN = COUNT_W'(2);
-  localparam logic [COUNT_W-1:0] COUNT_CRC_MAX = COUNT_W'(MAX_BYTES + 1);
-  localparam logic [COUNT_W-1:0] COUNT_CRC_SAT = COUNT_W'(MAX_BYTES + 2);
+  localparam logic [COUNT_W-1:0] COUNT_CRC_SAT = COUNT_W'(MAX_BYTES + 3);
+  // In a CRC-format write frame LEN comes before the data and the CRC byte after them
+  localparam logic [COUNT_W-1:0] CRC_WR_DATA_FIRST = COUNT_W'(1);
+  localparam logic [COUNT_W-1:0] CRC_WR_EXTRA = COUNT_W'(2);
 
   // Read length of the CRC format, compared with the byte index one bit wider than the byte
   localparam int LEN_W = DATA_W + 1;
@@ -103,6 +105,7 @@ module olive_sync_spi_slave
   logic [WR_DATA_W-1:0] wr_data_r;
   logic [WR_DATA_W-1:0] wr_data_nxt;
   logic [  COUNT_W-1:0] count_sat;
+  logic [  COUNT_W-1:0] data_first;
 
   // CRC format: mode of the frame, running CRC and read length
   logic                 crc_mode_r;
@@ -122,6 +125,7 @@ module olive_sync_spi_slave
   logic                 frame_bad;
   logic                 crc_frame_short;
   logic                 crc_bad;
+  logic                 crc_len_range_bad;
   logic                 crc_wr_len_bad;
   logic                 crc_rd_len_bad;
   logic                 crc_len_bad;
@@ -185,6 +189,8 @@ module olive_sync_spi_slave
   // The frame format is the one selected when the frame starts
   assign crc_mode_nxt = frame_start ? i_crc_enable : crc_mode_r;
   assign count_sat = crc_mode_r ? COUNT_CRC_SAT : COUNT_SAT;
+  // Index, among the bytes after the command, of the first data byte
+  assign data_first = crc_mode_r ? CRC_WR_DATA_FIRST : COUNT_ZERO;
 
   always_comb begin
     bit_cnt_nxt   = bit_cnt_r;
@@ -215,9 +221,10 @@ module olive_sync_spi_slave
         if (data_cnt_r != count_sat) begin
           data_cnt_nxt = data_cnt_r + COUNT_STEP;
         end
-        // Data byte k is staged at bits 8k+7..8k; bytes past the limit are not kept
+        // Data byte k is staged at bits 8k+7..8k; LEN, the CRC byte and bytes past the limit are
+        // not kept
         for (int byte_idx = 0; byte_idx < MAX_BYTES; byte_idx++) begin
-          if (cmd_write_r && (data_cnt_r == COUNT_W'(byte_idx))) begin
+          if (cmd_write_r && (data_cnt_r == (data_first + COUNT_W'(byte_idx)))) begin
             wr_data_nxt[DATA_W*byte_idx+:DATA_W] = rx_byte;
           end
         end
@@ -252,12 +259,15 @@ module olive_sync_spi_slave
       (data_cnt_r > COUNT_MAX);
 
   // With it, in order: a frame cut inside a byte or with no byte after the command is dropped; a
-  // write frame with a bad CRC is a CRC error; then the write data count and the read length
+  // write frame with a bad CRC residue is a CRC error; then LEN against its range and the byte
+  // count, LEN + 2 for a write (LEN, data, CRC) and LEN + 1 for a read. A write frame cut at any
+  // byte boundary whose residue happens to be 0 fails the count.
   assign crc_frame_short = (bit_cnt_r != BIT_CNT_ZERO) || (data_cnt_r == COUNT_ZERO);
   assign crc_bad = cmd_write_r && (crc_r != CRC_GOOD);
-  assign crc_wr_len_bad = (data_cnt_r < COUNT_CRC_MIN) || (data_cnt_r > COUNT_CRC_MAX);
-  assign crc_rd_len_bad = (len_r == LEN_ZERO) || (len_r > LEN_MAX) ||
-      (LEN_W'(data_cnt_r) != (LEN_W'(len_r) + LEN_STEP));
+  assign crc_len_range_bad = (len_r == LEN_ZERO) || (len_r > LEN_MAX);
+  assign crc_wr_len_bad = crc_len_range_bad ||
+      (LEN_W'(data_cnt_r) != (LEN_W'(len_r) + LEN_W'(CRC_WR_EXTRA)));
+  assign crc_rd_len_bad = crc_len_range_bad || (LEN_W'(data_cnt_r) != (LEN_W'(len_r) + LEN_STEP));
   assign crc_len_bad = cmd_write_r ? crc_wr_len_bad : crc_rd_len_bad;
 
   always_comb begin
@@ -379,9 +389,9 @@ module olive_sync_spi_slave
   assign o_rd_addr = rd_addr;
   assign o_wr_apply = wr_apply_r;
   assign o_wr_addr = cmd_addr_r;
-  // With CRC the last byte after the command is the CRC, not data; the count only matters with an
-  // apply, when it is at least 2
-  assign o_wr_count = crc_mode_r ? (data_cnt_r - COUNT_STEP) : data_cnt_r;
+  // With CRC the bytes after the command are LEN, the data and the CRC; the count only matters with
+  // an apply, when it is LEN + 2 with LEN at least 1
+  assign o_wr_count = crc_mode_r ? (data_cnt_r - CRC_WR_EXTRA) : data_cnt_r;
   assign o_wr_data = wr_data_r;
   assign o_drop = drop_r;
   assign o_crc_error = crc_error_r;
@@ -445,6 +455,12 @@ module olive_sync_spi_slave
   ) && o_wr_apply && crc_mode_r |-> $past(
       crc_r == CRC_GOOD
   ));
+
+  // An applied frame of the CRC format writes exactly LEN bytes, and its byte count was LEN + 2
+  a_crc_apply_len :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wr_apply && crc_mode_r |-> (DATA_W'(o_wr_count) == len_r) && (len_r != LEN_ZERO) &&
+      (len_r <= LEN_MAX));
 
   // The frame format changes only at a frame start
   a_crc_mode_frame :
