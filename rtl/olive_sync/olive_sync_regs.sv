@@ -314,21 +314,21 @@ module olive_sync_regs
     flag2_events[FLAG2_SPI_CRC_ERROR] = i_spi_crc_error;
   end
 
-  always_comb begin
-    flags_nxt = flags_r;
-    if (wr_flags) begin
-      flags_nxt = flags_r & ~flags_byte;
-    end
-    flags_nxt = flags_nxt | flag_events;
-  end
+  // One update for both flag registers, at register width: the unused upper bits stay 0
+  function automatic logic [DATA_W-1:0] sticky_update(
+      input logic [DATA_W-1:0] flags, input logic clear_write, input logic [DATA_W-1:0] clear_bits,
+      input logic [DATA_W-1:0] events);
+    logic [DATA_W-1:0] kept;
+    kept = clear_write ? (flags & ~clear_bits) : flags;
+    return kept | events;
+  endfunction
 
-  always_comb begin
-    flags2_nxt = flags2_r;
-    if (wr_flags2) begin
-      flags2_nxt = flags2_r & ~flags2_byte;
-    end
-    flags2_nxt = flags2_nxt | flag2_events;
-  end
+  assign flags_nxt = FLAG_COUNT'(sticky_update(
+      DATA_W'(flags_r), wr_flags, DATA_W'(flags_byte), DATA_W'(flag_events)
+  ));
+  assign flags2_nxt = FLAG2_COUNT'(sticky_update(
+      DATA_W'(flags2_r), wr_flags2, DATA_W'(flags2_byte), DATA_W'(flag2_events)
+  ));
 
   assign irq_mask_nxt = (wr_irq_mask && mask_wr_en) ? irq_mask_byte : irq_mask_r;
   assign irq_mask2_nxt = (wr_irq_mask2 && mask_wr_en) ? irq_mask2_byte : irq_mask2_r;
