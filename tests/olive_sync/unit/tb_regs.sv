@@ -6,6 +6,7 @@
 `timescale 1ns / 1ps
 module tb_regs;
   import olive_sync_pkg::*;
+  import olive_sync_tb_cfg_model::*;
 
   localparam realtime HALF_PERIOD_NS = 12.5;
   localparam realtime INPUT_DELAY_NS = 1.0;
@@ -13,7 +14,7 @@ module tb_regs;
   localparam realtime STIMULUS_AFTER_NS = 0.5;  // the stimulus resumes after the edge's checks
   localparam int WATCHDOG_CLOCKS = 3000000;
   localparam int MAX_PRINTED_ERRORS = 40;
-  localparam int NUM_SETS = 2;
+  localparam int NUM_SETS = 2;  // the first two parameter sets: the default and the longest bit
   localparam int NUM_ADDRS = 128;
   localparam int NUM_SHADOW = 7;  // five timing fields, mode, triple sampling
   localparam int NUM_SNAPSHOT = ADDR_SNAPSHOT_LAST - ADDR_SNAPSHOT_FIRST + 1;
@@ -33,13 +34,6 @@ module tb_regs;
   localparam logic [DATA_W-1:0] CLEAR_COUNTERS_BYTE = 8'h01;
   localparam logic [DATA_W-1:0] LOCK_BYTE = 8'h02;
   localparam logic [DATA_W-1:0] CONTROL_RESERVED_BITS = 8'hF8;
-
-  // Parameter sets: the default and the longest legal bit
-  localparam int SET_PRESCALER[NUM_SETS] = '{DEFAULT_PRESCALER, 255};
-  localparam int SET_PROP_SEG[NUM_SETS] = '{DEFAULT_PROP_SEG, 32};
-  localparam int SET_PHASE_SEG1[NUM_SETS] = '{DEFAULT_PHASE_SEG1, 16};
-  localparam int SET_PHASE_SEG2[NUM_SETS] = '{DEFAULT_PHASE_SEG2, 16};
-  localparam int SET_SJW[NUM_SETS] = '{DEFAULT_SJW, 16};
 
   // Live counter bytes in address order from ADDR_SNAPSHOT_FIRST
   localparam int SNAP_BIT_ERROR_LO = 0;
@@ -72,6 +66,7 @@ module tb_regs;
   localparam int SHADOW_TARGET_MODE = 1;
   localparam int SHADOW_TARGET_PARITY = 2;
   localparam int NUM_SHADOW_TARGETS = 3;
+  localparam logic [63:0] INJECT_ONE = 64'd1;  // the flipped bit, shifted into place
   localparam int SHADOW_TARGET_BITS[NUM_SHADOW_TARGETS] = '{
       $bits(timing_t),
       $bits(mode_cfg_t),
@@ -190,21 +185,14 @@ module tb_regs;
     always @(shadow_force) begin
       if (shadow_force) begin
         case (shadow_force_target)
-          SHADOW_TARGET_TIMING: begin
-            upset_shadow = u_dut.shadow_r;
-            upset_shadow[shadow_force_bit] = !upset_shadow[shadow_force_bit];
-            force u_dut.shadow_r = upset_shadow;
-          end
-          SHADOW_TARGET_MODE: begin
-            upset_shadow_mode = u_dut.shadow_mode_r;
-            upset_shadow_mode[shadow_force_bit] = !upset_shadow_mode[shadow_force_bit];
-            force u_dut.shadow_mode_r = upset_shadow_mode;
-          end
-          default: begin
-            upset_shadow_parity = u_dut.shadow_parity_r;
-            upset_shadow_parity[shadow_force_bit] = !upset_shadow_parity[shadow_force_bit];
-            force u_dut.shadow_parity_r = upset_shadow_parity;
-          end
+          SHADOW_TARGET_TIMING:
+          `OLIVE_SYNC_TB_UPSET(u_dut.shadow_r, upset_shadow, INJECT_ONE << shadow_force_bit)
+          SHADOW_TARGET_MODE:
+          `OLIVE_SYNC_TB_UPSET(u_dut.shadow_mode_r, upset_shadow_mode,
+                               INJECT_ONE << shadow_force_bit)
+          default:
+          `OLIVE_SYNC_TB_UPSET(u_dut.shadow_parity_r, upset_shadow_parity,
+                               INJECT_ONE << shadow_force_bit)
         endcase
       end else begin
         case (shadow_force_target)
@@ -276,11 +264,6 @@ module tb_regs;
       4: return DATA_W'(SET_SJW[inst]);
       default: return '0;  // NORMAL, triple sampling off
     endcase
-  endfunction
-
-  // Odd parity: value and parity bit together hold an odd number of ones
-  function automatic logic odd_parity(input logic [DATA_W-1:0] value);
-    return !(^value);
   endfunction
 
   function automatic bit is_shadow_addr(input logic [ADDR_W-1:0] addr);
@@ -840,11 +823,8 @@ module tb_regs;
 
   // Active mode fields as cfg drives them: mostly legal values, sometimes any byte
   function automatic mode_cfg_t random_active_mode();
-    mode_cfg_t mode_cfg;
     if ($urandom_range(0, 3) == 0) return mode_cfg_t'(16'($urandom));
-    mode_cfg.mode = FIELD_W'($urandom_range(0, 3));
-    mode_cfg.sam  = FIELD_W'($urandom_range(0, 1));
-    return mode_cfg;
+    return random_legal_mode();
   endfunction
 
   task automatic set_events_random(input int per_mille);
