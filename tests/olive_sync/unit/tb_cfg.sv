@@ -1,10 +1,12 @@
 // Unit test of olive_sync_cfg: commit condition and its exact timing, derived values, the refusal
 // rules at every boundary (timing, mode, triple sampling, shadow parity), pending and shadow-valid,
-// parity upsets injected into the active flops with fail-silent and its recovery, reset in
-// operation, for three parameter sets, against a reference model written from the specification.
+// upsets injected into the active flops (parity and plausibility) with fail-silent, the default
+// set in use while it holds, and its recovery, reset in operation, for three parameter sets,
+// against a reference model written from the specification.
 `timescale 1ns / 1ps
 module tb_cfg;
   import olive_sync_pkg::*;
+  import olive_sync_tb_cfg_model::*;
 
   localparam realtime HALF_PERIOD_NS = 12.5;
   localparam realtime SETTLE_NS = 1.0;
@@ -14,24 +16,18 @@ module tb_cfg;
   localparam int READY_CLOCKS = 11;  // shadow write in clock w: commit possible from clock w + 11
   localparam int READY_MAX_CLOCKS = 16;  // waits of the stimulus, longer than the ready time
   localparam int STEADY_CLOCKS = READY_MAX_CLOCKS + 1;
-  localparam int NUM_SETS = 3;
+  localparam int NUM_SETS = NUM_PARAM_SETS;
   localparam int START_RESET_CLOCKS = 3;
   localparam int RANDOM_CLOCKS = 120000;
   localparam int RANDOM_LEGAL_SETS = 400;
   localparam int PER_MILLE = 1000;
-  localparam int FIELD_MAX_VALUE = 255;
   localparam int NUM_FIELDS = 5;
   localparam int NUM_CONDITIONS = 5;
   localparam int WITHHOLD_CLOCKS = 40;
   localparam int UPSET_PASSES = 2;
   localparam int FAIL_SILENT_WAIT_MAX = 4;
-
-  // Parameter sets: the default, the longest legal bit, and the shortest
-  localparam int SET_PRESCALER[NUM_SETS] = '{DEFAULT_PRESCALER, 255, 1};
-  localparam int SET_PROP_SEG[NUM_SETS] = '{DEFAULT_PROP_SEG, 32, 1};
-  localparam int SET_PHASE_SEG1[NUM_SETS] = '{DEFAULT_PHASE_SEG1, 16, 1};
-  localparam int SET_PHASE_SEG2[NUM_SETS] = '{DEFAULT_PHASE_SEG2, 16, 2};
-  localparam int SET_SJW[NUM_SETS] = '{DEFAULT_SJW, 16, 2};
+  localparam int INJECT_MASK_W = 128;  // wider than every protected flop
+  localparam int PLAUSIBILITY_TRIALS = 400;
 
   // Field order used by the boundary sweep
   localparam int FIELD_PRESCALER = 0;
@@ -106,12 +102,14 @@ module tb_cfg;
   logic fail_silent[NUM_SETS];
   logic config_fault_set[NUM_SETS];
   logic config_fault[NUM_SETS];
+  timing_derived_t run_derived[NUM_SETS];
+  op_mode_e run_mode[NUM_SETS];
+  logic run_sam[NUM_SETS];
 
-
-  // Upset request, the same flop bit in every instance: forced while high, released after
+  // Upset request, the same flop bits in every instance: forced while high, released after
   logic inject_force = 1'b0;
   int inject_target = 0;
-  int inject_bit = 0;
+  logic [INJECT_MASK_W-1:0] inject_mask = '0;
 
   for (genvar inst = 0; inst < NUM_SETS; inst++) begin : g_dut
     olive_sync_cfg #(
@@ -143,10 +141,13 @@ module tb_cfg;
         .o_refused         (refused[inst]),
         .o_fail_silent     (fail_silent[inst]),
         .o_config_fault_set(config_fault_set[inst]),
-        .o_config_fault    (config_fault[inst])
+        .o_config_fault    (config_fault[inst]),
+        .o_run_derived     (run_derived[inst]),
+        .o_run_mode        (run_mode[inst]),
+        .o_run_sam         (run_sam[inst])
     );
 
-    // An upset: the flop is forced to its value with one bit inverted for one clock, then
+    // An upset: the flop is forced to its value with the mask bits inverted for one clock, then
     // released; it keeps that value after the release, as a flop hit by a single-event upset does
     timing_t upset_active;
     mode_cfg_t upset_mode;
@@ -156,31 +157,12 @@ module tb_cfg;
     always @(inject_force) begin
       if (inject_force) begin
         case (inject_target)
-          TARGET_ACTIVE: begin
-            upset_active = u_dut.active_r;
-            upset_active[inject_bit] = !upset_active[inject_bit];
-            force u_dut.active_r = upset_active;
-          end
-          TARGET_ACTIVE_MODE: begin
-            upset_mode = u_dut.active_mode_r;
-            upset_mode[inject_bit] = !upset_mode[inject_bit];
-            force u_dut.active_mode_r = upset_mode;
-          end
-          TARGET_FIELD_PARITY: begin
-            upset_field_parity = u_dut.field_parity_r;
-            upset_field_parity[inject_bit] = !upset_field_parity[inject_bit];
-            force u_dut.field_parity_r = upset_field_parity;
-          end
-          TARGET_DERIVED: begin
-            upset_derived = u_dut.derived_r;
-            upset_derived[inject_bit] = !upset_derived[inject_bit];
-            force u_dut.derived_r = upset_derived;
-          end
-          default: begin
-            upset_derived_parity = u_dut.derived_parity_r;
-            upset_derived_parity[inject_bit] = !upset_derived_parity[inject_bit];
-            force u_dut.derived_parity_r = upset_derived_parity;
-          end
+          TARGET_ACTIVE: `OLIVE_SYNC_TB_UPSET(u_dut.active_r, upset_active, inject_mask)
+          TARGET_ACTIVE_MODE: `OLIVE_SYNC_TB_UPSET(u_dut.active_mode_r, upset_mode, inject_mask)
+          TARGET_FIELD_PARITY:
+          `OLIVE_SYNC_TB_UPSET(u_dut.field_parity_r, upset_field_parity, inject_mask)
+          TARGET_DERIVED: `OLIVE_SYNC_TB_UPSET(u_dut.derived_r, upset_derived, inject_mask)
+          default: `OLIVE_SYNC_TB_UPSET(u_dut.derived_parity_r, upset_derived_parity, inject_mask)
         endcase
       end else begin
         case (inject_target)
@@ -198,91 +180,8 @@ module tb_cfg;
   // ---------------------------------------------------------------------------------------------
   // Reference model
   // ---------------------------------------------------------------------------------------------
-  function automatic timing_t param_set(input int inst);
-    return timing_from_ints(
-        SET_PRESCALER[inst],
-        SET_PROP_SEG[inst],
-        SET_PHASE_SEG1[inst],
-        SET_PHASE_SEG2[inst],
-        SET_SJW[inst]
-    );
-  endfunction
-
-  function automatic bit model_legal(input timing_t timing);
-    return (timing.prescaler >= PRESCALER_MIN) && (timing.prescaler <= PRESCALER_MAX)
-        && (timing.prop_seg >= PROP_SEG_MIN) && (timing.prop_seg <= PROP_SEG_MAX)
-        && (timing.phase_seg1 >= PHASE_SEG1_MIN) && (timing.phase_seg1 <= PHASE_SEG1_MAX)
-        && (timing.phase_seg2 >= PHASE_SEG2_MIN) && (timing.phase_seg2 <= PHASE_SEG2_MAX)
-        && (timing.sjw >= SJW_MIN) && (timing.sjw <= SJW_MAX)
-        && (timing.sjw <= timing.phase_seg2);
-  endfunction
-
-  // Mode codes 0..3 and triple sampling 0..1 are accepted
-  function automatic bit model_mode_legal(input mode_cfg_t mode_cfg);
-    return (int'(mode_cfg.mode) <= 3) && (int'(mode_cfg.sam) <= 1);
-  endfunction
-
-  // Odd parity: value and parity bit together hold an odd number of ones
-  function automatic logic odd_parity(input logic [31:0] value);
-    return !(^value);
-  endfunction
-
-  function automatic logic [FIELD_PARITY_W-1:0] model_fields_parity(input timing_t timing,
-                                                                    input mode_cfg_t mode_cfg);
-    return {
-      odd_parity(32'(mode_cfg.sam)),
-      odd_parity(32'(mode_cfg.mode)),
-      odd_parity(32'(timing.sjw)),
-      odd_parity(32'(timing.phase_seg2)),
-      odd_parity(32'(timing.phase_seg1)),
-      odd_parity(32'(timing.prop_seg)),
-      odd_parity(32'(timing.prescaler))
-    };
-  endfunction
-
-  function automatic logic [DERIVED_PARITY_W-1:0] model_derived_parity(
-      input timing_derived_t value);
-    return {
-      odd_parity(32'(value.sam_second_pos)),
-      odd_parity(32'(value.sam_first_pos)),
-      odd_parity(32'(value.sjw_clks)),
-      odd_parity(32'(value.bit_last)),
-      odd_parity(32'(value.sp_pos)),
-      odd_parity(32'(value.ps1_start)),
-      odd_parity(32'(value.prescaler))
-    };
-  endfunction
-
-  // A shadow set is accepted when every field is legal and its stored parity matches its fields
-  function automatic bit model_accepts(input timing_t timing, input mode_cfg_t mode_cfg,
-                                       input logic [FIELD_PARITY_W-1:0] parity);
-    return model_legal(timing) && model_mode_legal(mode_cfg) &&
-        (parity == model_fields_parity(timing, mode_cfg));
-  endfunction
-
   function automatic bit shadow_accepted(input int inst);
     return model_accepts(shadow[inst], shadow_mode[inst], shadow_parity[inst]);
-  endfunction
-
-  // Products written out in integers, independent of the package's constant helper
-  function automatic timing_derived_t model_derive(input timing_t timing);
-    timing_derived_t result;
-    int prescaler_clks;
-    int quanta_to_ps1;
-    int quanta_to_sp;
-    int quanta_per_bit;
-    prescaler_clks = int'(timing.prescaler);
-    quanta_to_ps1 = 1 + int'(timing.prop_seg);
-    quanta_to_sp = quanta_to_ps1 + int'(timing.phase_seg1);
-    quanta_per_bit = quanta_to_sp + int'(timing.phase_seg2);
-    result.prescaler = timing.prescaler;
-    result.ps1_start = POS_W'(quanta_to_ps1 * prescaler_clks);
-    result.sp_pos = POS_W'(quanta_to_sp * prescaler_clks);
-    result.bit_last = POS_W'(quanta_per_bit * prescaler_clks - 1);
-    result.sjw_clks = POS_W'(int'(timing.sjw) * prescaler_clks);
-    result.sam_first_pos = POS_W'((quanta_to_sp - 2) * prescaler_clks);
-    result.sam_second_pos = POS_W'((quanta_to_sp - 1) * prescaler_clks);
-    return result;
   endfunction
 
   timing_t model_active[NUM_SETS];
@@ -310,6 +209,9 @@ module tb_cfg;
   int fail_silent_latency_max;
   int fail_silent_latency_min;
   int false_fault_clocks;  // clocks with a fault output high outside the upset tests
+  int default_set_clocks;  // clocks checked with the default set in use
+  int plausibility_faults;  // parity-keeping upsets that the plausibility check must catch
+  int plausibility_passes;  // parity-keeping upsets that keep every relation
   int fault_free_clocks;
   bit valid_waiting[NUM_SETS];
 
@@ -325,42 +227,20 @@ module tb_cfg;
       $display("ERROR t=%0t clock=%0d %s", $realtime, clock_count, what);
   endtask
 
-  function automatic string timing_text(input timing_t timing);
-    return $sformatf(
-        "{P=%0d PROP=%0d PS1=%0d PS2=%0d SJW=%0d}",
-        timing.prescaler,
-        timing.prop_seg,
-        timing.phase_seg1,
-        timing.phase_seg2,
-        timing.sjw
-    );
-  endfunction
-
-  function automatic string mode_text(input mode_cfg_t mode_cfg);
-    return $sformatf("{MODE=%0d SAM=%0d}", mode_cfg.mode, mode_cfg.sam);
-  endfunction
-
-  function automatic string derived_text(input timing_derived_t value);
-    return $sformatf(
-        "{P=%0d ps1_start=%0d sp_pos=%0d bit_last=%0d sjw_clks=%0d sam_first=%0d sam_second=%0d}",
-        value.prescaler,
-        value.ps1_start,
-        value.sp_pos,
-        value.bit_last,
-        value.sjw_clks,
-        value.sam_first_pos,
-        value.sam_second_pos
-    );
-  endfunction
-
   function automatic bit external_conditions();
     return bit_end && bus_idle && !spi_busy && !rx_pending && (rx_level == RECESSIVE);
   endfunction
 
-  // The active fields or derived values no longer match their stored parity
+  // A configuration fault now: the active fields or derived values no longer match their stored
+  // parity, or the active set fails the plausibility check
   function automatic bit model_mismatch(input int inst);
-    return (model_fields_parity(model_active[inst], model_active_mode[inst]) != model_field_parity[
-            inst]) || (model_derived_parity(model_derived[inst]) != model_derived_parity_r[inst]);
+    return model_fault_now(
+        model_active[inst],
+        model_active_mode[inst],
+        model_field_parity[inst],
+        model_derived[inst],
+        model_derived_parity_r[inst]
+    );
   endfunction
 
   task automatic model_reset_set(input int inst);
@@ -496,6 +376,48 @@ module tb_cfg;
     if (checking) compare_outputs();
   endtask
 
+  // The set in use by the timing units: the default set (the parameters, NORMAL, SAM 0) while
+  // FAIL_SILENT is set, the active flops otherwise
+  task automatic check_run_set(input int inst);
+    timing_derived_t expected_derived;
+    op_mode_e expected_mode;
+    logic expected_sam;
+    if (model_fail_silent[inst]) begin
+      expected_derived = model_derive(param_set(inst));
+      expected_mode = MODE_NORMAL;
+      expected_sam = 1'b0;
+      default_set_clocks++;
+    end else begin
+      expected_derived = model_derived[inst];
+      expected_mode = op_mode_e'(model_active_mode[inst].mode[1:0]);
+      expected_sam = model_active_mode[inst].sam[0];
+    end
+    if (run_derived[inst] !== expected_derived) begin
+      report_error($sformatf(
+                   "set %0d: o_run_derived %s expected %s (fail-silent %0b)",
+                   inst,
+                   derived_text(
+                       run_derived[inst]
+                   ),
+                   derived_text(
+                       expected_derived
+                   ),
+                   model_fail_silent[inst]
+                   ));
+    end
+    if ((run_mode[inst] !== expected_mode) || (run_sam[inst] !== expected_sam)) begin
+      report_error($sformatf(
+                   "set %0d: o_run_mode %0d o_run_sam %b expected %0d and %b (fail-silent %0b)",
+                   inst,
+                   run_mode[inst],
+                   run_sam[inst],
+                   expected_mode,
+                   expected_sam,
+                   model_fail_silent[inst]
+                   ));
+    end
+  endtask
+
   task automatic check_fault_outputs(input int inst);
     bit expected_fault;
     expected_fault = model_mismatch(inst) || model_fail_silent[inst];
@@ -525,6 +447,7 @@ module tb_cfg;
                    model_fail_silent[inst]
                    ));
     end
+    check_run_set(inst);
     if (!injecting) begin
       fault_free_clocks++;
       if ((config_fault[inst] !== 1'b0) || (fail_silent[inst] !== 1'b0)
@@ -708,61 +631,6 @@ module tb_cfg;
     run_clocks(clocks);
     rst_n = 1'b1;
   endtask
-
-  function automatic timing_t random_legal_set();
-    timing_t timing;
-    timing.prescaler = FIELD_W'($urandom_range(PRESCALER_MIN, PRESCALER_MAX));
-    timing.prop_seg = FIELD_W'($urandom_range(PROP_SEG_MIN, PROP_SEG_MAX));
-    timing.phase_seg1 = FIELD_W'($urandom_range(PHASE_SEG1_MIN, PHASE_SEG1_MAX));
-    timing.phase_seg2 = FIELD_W'($urandom_range(PHASE_SEG2_MIN, PHASE_SEG2_MAX));
-    timing.sjw = FIELD_W'($urandom_range(SJW_MIN, int'(timing.phase_seg2)));
-    return timing;
-  endfunction
-
-  function automatic timing_t random_any_set();
-    timing_t timing;
-    if ($urandom_range(0, 1) == 0) return random_legal_set();
-    timing = random_legal_set();
-    case ($urandom_range(
-        0, 5
-    ))
-      0: timing.prescaler = 8'd0;
-      1: timing.prop_seg = FIELD_W'($urandom_range(PROP_SEG_MAX + 1, FIELD_MAX_VALUE));
-      2: timing.phase_seg1 = FIELD_W'($urandom_range(0, 1) ? 0 : $urandom_range(17, 255));
-      3: timing.phase_seg2 = FIELD_W'($urandom_range(0, 1));
-      4: timing.sjw = FIELD_W'($urandom_range(int'(timing.phase_seg2) + 1, FIELD_MAX_VALUE));
-      default: begin
-        timing.prescaler = FIELD_W'($urandom);
-        timing.prop_seg = FIELD_W'($urandom);
-        timing.phase_seg1 = FIELD_W'($urandom);
-        timing.phase_seg2 = FIELD_W'($urandom);
-        timing.sjw = FIELD_W'($urandom);
-      end
-    endcase
-    return timing;
-  endfunction
-
-  function automatic mode_cfg_t random_legal_mode();
-    mode_cfg_t mode_cfg;
-    mode_cfg.mode = FIELD_W'($urandom_range(0, 3));
-    mode_cfg.sam  = FIELD_W'($urandom_range(0, 1));
-    return mode_cfg;
-  endfunction
-
-  // Mostly legal; otherwise a mode code 4..255 or a triple-sampling value 2..255, or both
-  function automatic mode_cfg_t random_any_mode();
-    mode_cfg_t mode_cfg;
-    mode_cfg = random_legal_mode();
-    case ($urandom_range(
-        0, 5
-    ))
-      0: mode_cfg.mode = FIELD_W'($urandom_range(4, FIELD_MAX_VALUE));
-      1: mode_cfg.sam = FIELD_W'($urandom_range(2, FIELD_MAX_VALUE));
-      2: mode_cfg = mode_cfg_t'(16'($urandom));
-      default: ;
-    endcase
-    return mode_cfg;
-  endfunction
 
   function automatic timing_t set_field(input timing_t base, input int field, input int value);
     timing_t timing;
@@ -1109,51 +977,52 @@ module tb_cfg;
   // ---------------------------------------------------------------------------------------------
   // Upset injection
   // ---------------------------------------------------------------------------------------------
-  task automatic model_flip(input int target, input int bit_index);
+  task automatic model_flip(input int target, input logic [INJECT_MASK_W-1:0] mask);
     for (int inst = 0; inst < NUM_SETS; inst++) begin
       case (target)
-        TARGET_ACTIVE: model_active[inst][bit_index] = !model_active[inst][bit_index];
-        TARGET_ACTIVE_MODE: begin
-          model_active_mode[inst][bit_index] = !model_active_mode[inst][bit_index];
-        end
-        TARGET_FIELD_PARITY: begin
-          model_field_parity[inst][bit_index] = !model_field_parity[inst][bit_index];
-        end
-        TARGET_DERIVED: model_derived[inst][bit_index] = !model_derived[inst][bit_index];
-        default: model_derived_parity_r[inst][bit_index] = !model_derived_parity_r[inst][bit_index];
+        TARGET_ACTIVE: model_active[inst] ^= mask[$bits(timing_t)-1:0];
+        TARGET_ACTIVE_MODE: model_active_mode[inst] ^= mask[$bits(mode_cfg_t)-1:0];
+        TARGET_FIELD_PARITY: model_field_parity[inst] ^= mask[FIELD_PARITY_W-1:0];
+        TARGET_DERIVED: model_derived[inst] ^= mask[$bits(timing_derived_t)-1:0];
+        default: model_derived_parity_r[inst] ^= mask[DERIVED_PARITY_W-1:0];
       endcase
     end
   endtask
 
-  // One bit of one flop inverted between two clock edges (clock f), in every instance: the fault
-  // output is high at once, fail-silent and the fault event follow in clock f + 1
-  task automatic inject_upset(input int target, input int bit_index);
+  // The bits of mask inverted in one flop between two clock edges (clock f), in every instance:
+  // the fault output follows the model at once; when the model sees a fault now, fail-silent and
+  // the fault event follow in clock f + 1
+  task automatic inject_upset_mask(input int target, input logic [INJECT_MASK_W-1:0] mask);
     bit all_silent;
     bit fault_before[NUM_SETS];
+    bit fault_expected;
     for (int inst = 0; inst < NUM_SETS; inst++) fault_before[inst] = model_fail_silent[inst];
     inject_target = target;
-    inject_bit = bit_index;
-    inject_force = 1'b1;
-    model_flip(target, bit_index);
+    inject_mask   = mask;
+    inject_force  = 1'b1;
+    model_flip(target, mask);
     upsets_injected++;
+    fault_expected = 1'b1;
+    for (int inst = 0; inst < NUM_SETS; inst++) fault_expected &= model_mismatch(inst);
     #(SETTLE_NS);
     for (int inst = 0; inst < NUM_SETS; inst++) begin
       cases++;
       if (config_fault[inst] !== (model_mismatch(inst) || model_fail_silent[inst])) begin
         report_error($sformatf(
-                     "set %0d: o_config_fault %b in the clock of an upset of %s bit %0d",
+                     "set %0d: o_config_fault %b in the clock of an upset of %s mask %h",
                      inst,
                      config_fault[inst],
                      TARGET_NAME[target],
-                     bit_index
+                     mask
                      ));
       end
     end
     cycle();
     inject_force = 1'b0;  // released: the upset persists, as in an upset flop
-    all_silent   = 1'b1;
+    if (!fault_expected || fault_before[0]) return;
+    all_silent = 1'b1;
     for (int inst = 0; inst < NUM_SETS; inst++) all_silent &= (fail_silent[inst] === 1'b1);
-    if (all_silent && !fault_before[0]) begin
+    if (all_silent) begin
       if (fail_silent_latency_max < 1) fail_silent_latency_max = 1;
       if (fail_silent_latency_min > 1) fail_silent_latency_min = 1;
     end
@@ -1167,6 +1036,90 @@ module tb_cfg;
         fail_silent_latency_max = wait_clocks;
       end
     end
+  endtask
+
+  task automatic inject_upset(input int target, input int bit_index);
+    inject_upset_mask(target, INJECT_MASK_W'(1) << bit_index);
+  endtask
+
+  // Bit range of value number value_index of a protected flop, counted from bit 0 (derived: the
+  // six positions of 15 bits, then the prescaler; fields: 8 bits each; parity: one bit each)
+  function automatic void value_bits(input int target, input int value_index, output int lsb,
+                                     output int width);
+    case (target)
+      TARGET_DERIVED: begin
+        lsb   = POS_W * value_index;
+        width = (value_index < 6) ? POS_W : FIELD_W;
+      end
+      TARGET_FIELD_PARITY, TARGET_DERIVED_PARITY: begin
+        lsb   = value_index;
+        width = 1;
+      end
+      default: begin
+        lsb   = FIELD_W * value_index;
+        width = FIELD_W;
+      end
+    endcase
+  endfunction
+
+  // Two bits of one value flipped together keep its parity: only the plausibility check can see
+  // the upset, and it must exactly when the model finds a relation broken; a repairing commit
+  // follows each
+  task automatic test_plausibility();
+    int target;
+    int num_values;
+    int value_index;
+    int lsb;
+    int width;
+    int first_bit;
+    int second_bit;
+    logic [INJECT_MASK_W-1:0] mask;
+    bit undetected;
+    injecting = 1'b1;
+    set_conditions(1'b0, -1);
+    for (int trial = 0; trial < PLAUSIBILITY_TRIALS; trial++) begin
+      case (trial % 3)
+        0: target = TARGET_ACTIVE;
+        1: target = TARGET_ACTIVE_MODE;
+        default: target = TARGET_DERIVED;
+      endcase
+      num_values  = (target == TARGET_DERIVED) ? 7 : TARGET_BITS[target] / FIELD_W;
+      value_index = int'($urandom_range(0, num_values - 1));
+      value_bits(target, value_index, lsb, width);
+      first_bit = int'($urandom_range(0, width - 1));
+      second_bit = (first_bit + int'($urandom_range(1, width - 1))) % width;
+      mask = (INJECT_MASK_W'(1) << (lsb + first_bit)) | (INJECT_MASK_W'(1) << (lsb + second_bit));
+      write_and_commit_cfg((trial % 4 == 0) ? param_set(trial % NUM_SETS) : random_legal_set(),
+                           random_legal_mode(), '0);
+      run_clocks(int'($urandom_range(0, 3)));
+      // cfg's own checks of an intact active set cannot hold for an upset it cannot see: off
+      // from the upset of a set that the model finds plausible until the repairing commit
+      undetected = 1'b0;
+      for (int inst = 0; inst < NUM_SETS; inst++) begin
+        undetected |= !model_fault_now(
+            model_active[inst] ^ ((target == TARGET_ACTIVE) ? mask[$bits(
+                timing_t
+            )-1:0] : '0),
+            model_active_mode[inst] ^ ((target == TARGET_ACTIVE_MODE) ? mask[$bits(
+                mode_cfg_t
+            )-1:0] : '0),
+            model_field_parity[inst],
+            model_derived[inst] ^ ((target == TARGET_DERIVED) ? mask[$bits(
+                timing_derived_t
+            )-1:0] : '0),
+            model_derived_parity_r[inst]
+        );
+      end
+      if (undetected) $assertoff(0, tb_cfg.g_dut);
+      inject_upset_mask(target, mask);
+      if (model_mismatch(0)) plausibility_faults++;
+      else plausibility_passes++;
+      run_clocks(int'($urandom_range(2, 8)));
+      write_and_commit_cfg(random_legal_set(), random_legal_mode(), '0);
+      if (undetected) $asserton(0, tb_cfg.g_dut);
+    end
+    run_clocks(STEADY_CLOCKS);
+    injecting = 1'b0;
   endtask
 
   // Every bit of every protected flop in turn: fault at once, fail-silent one clock later, no
@@ -1284,6 +1237,9 @@ module tb_cfg;
     fail_silent_latency_max = 0;
     fail_silent_latency_min = 1 << 30;
     false_fault_clocks = 0;
+    default_set_clocks = 0;
+    plausibility_faults = 0;
+    plausibility_passes = 0;
     fault_free_clocks = 0;
     clock_count = 0;
     checking = 1'b0;
@@ -1314,6 +1270,7 @@ module tb_cfg;
     test_random_legal();
     test_reset_in_operation();
     test_upsets();
+    test_plausibility();
     test_random_traffic();
     run_clocks(STEADY_CLOCKS);
     $display("tb_cfg: commits %0d, refusals %0d", commits_seen, refusals_seen);
@@ -1324,6 +1281,9 @@ module tb_cfg;
              fail_silent_latency_min, fail_silent_latency_max, upsets_injected);
     $display("FIGURE tb_cfg false_fault_clocks=%0d target=0 of %0d clocks checked",
              false_fault_clocks, fault_free_clocks);
+    $display("FIGURE tb_cfg parity_keeping_upsets caught=%0d passed=%0d (set 0)",
+             plausibility_faults, plausibility_passes);
+    $display("FIGURE tb_cfg default_set_clocks=%0d", default_set_clocks);
     $display("RESULT tb_cfg cases=%0d errors=%0d", cases, errors);
     if (errors == 0) $finish;
     else $fatal(1, "tb_cfg: %0d errors", errors);
