@@ -414,6 +414,7 @@ module tb_cfg_upset;
   int samples_since_reset;
   longint write_clock;  // clock of the latest shadow write, -1 for none
   longint loopback_clock;  // latest clock with internal loopback in use, -1 for none
+  longint end_due_clock;  // clock of the transmit point a bit end must give, -1 for none
   bit checking;
   bit cfg_assertions_off;  // an undetected upset holds the active flops
 
@@ -431,6 +432,7 @@ module tb_cfg_upset;
   int bits_checked;
   int default_bits_seen;
   int pin_recessive_clocks;
+  int bounded_ends_checked;
   int class_done[NUM_CLASSES];
 
   task automatic report_error(input string what);
@@ -468,6 +470,7 @@ module tb_cfg_upset;
     samples_since_reset = 0;
     write_clock = -1;
     loopback_clock = -1;
+    end_due_clock = -1;
   endtask
 
   // After each edge: reset, the commit strobes of the edge, and fail-silent from the fault now
@@ -589,7 +592,19 @@ module tb_cfg_upset;
   // wholly on one set in use has its length and its sample point; the idle count runs
   task automatic check_bits(input timing_derived_t use_derived);
     longint length;
+    longint bit_position;
+    bit loopback_recent;
     if (!rst_at_edge) return;
+    loopback_recent = (loopback_clock >= 0)
+        && (clock_count - loopback_clock <= 2 * LONGEST_BIT_CLOCKS);
+    // A bit end found by the bounded compares shows as the next transmit point two clocks later
+    if (end_due_clock == clock_count) begin
+      cases++;
+      if ((tx_point !== 1'b1) && !loopback_recent) begin
+        report_error("no bit end at a position at or beyond bit_last of the set in use");
+      end
+      end_due_clock = -1;
+    end
     // Internal loopback in use (an undetected upset of the mode) feeds the transmit level to
     // the receive path: its edges synchronize and its dominant samples clear the idle count
     if (run_mode == MODE_LOOPBACK_INTERNAL) begin
@@ -651,10 +666,21 @@ module tb_cfg_upset;
       end
       last_tx_point_clock = clock_count;
       samples_in_bit = 0;
+      end_due_clock = -1;
     end else if ((last_tx_point_clock >= 0)
                  && (clock_count - last_tx_point_clock > LONGEST_BIT_CLOCKS)) begin
       report_error("no bit end within the longest legal bit");
       last_tx_point_clock = clock_count;  // one report per missing bit end
+    end
+    // The bounded compares of the set in use in this clock: a position at or beyond its bit_last,
+    // or at the last position of the longest legal bit, ends the bit in this clock
+    if ((last_tx_point_clock >= 0) && (end_due_clock < 0)) begin
+      bit_position = clock_count - (last_tx_point_clock - 1);
+      if ((bit_position >= longint'(use_derived.bit_last)) || (bit_position >= LONGEST_BIT_LAST))
+      begin
+        end_due_clock = clock_count + 2;
+        bounded_ends_checked++;
+      end
     end
   endtask
 
@@ -1172,6 +1198,7 @@ module tb_cfg_upset;
     bits_checked = 0;
     default_bits_seen = 0;
     pin_recessive_clocks = 0;
+    bounded_ends_checked = 0;
     foreach (class_done[index]) class_done[index] = 0;
     clock_count = 0;
     use_change_clock = 0;
@@ -1203,8 +1230,9 @@ module tb_cfg_upset;
     test_reset_clears();
     repeat (RANDOM_UPSETS) random_upset();
     wait_bits(2);
-    $display("tb_cfg_upset: %0d class runs, %0d random upsets, %0d detected, %0d undetected",
-             class_runs, random_upsets, detected_upsets, undetected_upsets);
+    $display("tb_cfg_upset: %0d class runs, %0d random upsets; %0d %s, %0d %s", class_runs,
+             random_upsets, detected_upsets, "a configuration fault now", undetected_upsets,
+             "none (shadow upsets, legal consistent sets, relations kept)");
     $display("FIGURE tb_cfg_upset classes_injected=%0d of %0d random_upsets=%0d", classes_injected,
              NUM_CLASSES, random_upsets);
     $display("FIGURE tb_cfg_upset recovered_by_commit=%0d of %0d", recovered_by_commit,
@@ -1214,6 +1242,7 @@ module tb_cfg_upset;
              LONGEST_BIT_CLOCKS);
     $display("FIGURE tb_cfg_upset bits_checked=%0d default_bits=%0d pin_recessive_clocks=%0d",
              bits_checked, default_bits_seen, pin_recessive_clocks);
+    $display("FIGURE tb_cfg_upset bit_ends_at_bounded_compare=%0d", bounded_ends_checked);
     $display("FIGURE tb_cfg_upset shadow_commits_refused=%0d", refused_shadow_commits);
     $display("RESULT tb_cfg_upset cases=%0d errors=%0d", cases, errors);
     if (errors == 0) $finish;
