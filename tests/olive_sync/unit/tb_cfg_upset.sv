@@ -577,6 +577,17 @@ module tb_cfg_upset;
       if (m_fail_silent && ((run_mode !== MODE_NORMAL) || (run_sam !== 1'b0))) begin
         report_error($sformatf("mode %0d SAM %b in use on the default set", run_mode, run_sam));
       end
+      if (!m_fail_silent && ((run_mode !== op_mode_e'(m_active_mode.mode[1:0]))
+                             || (run_sam !== m_active_mode.sam[0]))) begin
+        report_error($sformatf(
+                     "mode %0d SAM %b in use, the active flops hold %s",
+                     run_mode,
+                     run_sam,
+                     mode_text(
+                         m_active_mode
+                     )
+                     ));
+      end
       // The pin is recessive from the second clock of the fault on
       if (prev_fail_silent && m_fail_silent) begin
         pin_recessive_clocks++;
