@@ -106,7 +106,7 @@ port                  dir  width  reset    kind     meaning
 ``o_bus_idle``        out  1      0        level    at least 11 consecutive recessive sample values
 ``o_hs_enabled``      out  1      0        level    at least 10 consecutive recessive sample values
 ``o_irq``             out  1      0        level    any flag set whose mask bit is set
-``o_mode``            out  2      0        level    operating mode in use (``op_mode_e``)
+``o_mode``            out  2      0        level    committed operating mode (``op_mode_e``)
 ====================  ===  =====  =======  =======  ================================================
 
 Parameters
@@ -379,8 +379,9 @@ Bit interface
 * ``o_hard_sync``, ``o_resync``: one clock after the edge clock. A full or limited resync raises
   ``o_resync``; a hard sync raises ``o_hard_sync``; ``ACT_NONE`` raises neither.
 * ``o_bus_idle``, ``o_hs_enabled``: levels from the bus monitor.
-* ``o_mode``: the operating mode in use: the committed mode from the active-set flop, and NORMAL
-  while FAIL_SILENT is set (`Recovery on the default set`_). In LISTEN_ONLY the layer
+* ``o_mode``: the committed operating mode, from the active-set flop; while FAIL_SILENT is set it
+  shows the flop as hit, and the mode in use is NORMAL (`Recovery on the default set`_). In
+  LISTEN_ONLY the layer
   sends no acknowledge and no error flag; in the loopbacks it acknowledges its own frames.
 
 Bus monitor
@@ -481,8 +482,8 @@ LOOPBACK_INTERNAL   2     the receive filter takes the transmit level instead of
 LOOPBACK_EXTERNAL   3     drives and receives the pins as NORMAL
 ==================  ====  ====================================================================
 
-Codes 4 .. 255 are refused at commit. The committed mode is STATUS2 bits 2..1 and, outside
-FAIL_SILENT, the output ``o_mode``; while FAIL_SILENT is set the mode in use is NORMAL
+Codes 4 .. 255 are refused at commit. The committed mode is the output ``o_mode`` and STATUS2 bits
+2..1; while FAIL_SILENT is set the mode in use is NORMAL whatever they show
 (`Recovery on the default set`_). The holds act on the flops in the clock after the commit, the first clock of the next bit.
 
 Configuration
@@ -816,10 +817,11 @@ runs on it, because FAIL_SILENT holds ``o_can_tx`` recessive.
   harmless. Selecting on the flop keeps the parity and plausibility logic off the per-clock
   position path; the selection adds one 2:1 multiplexer level behind flops.
 * Units on the default set: ``rx_filter`` (prescaler and the internal-loopback selection),
-  ``seg_fsm`` and ``resync`` (derived values, SAM), ``tx_ctrl`` (prescaler and mode) and the
-  output ``o_mode``. ``bus_mon`` counts the sample values of the default timing.
-* The active flops keep what they hold: ACTIVE_PRESCALER .. ACTIVE_SAM (0x10 .. 0x16) and STATUS2
-  bits 3..1 read the flops, so the host sees what was hit, until the next accepted commit or reset.
+  ``seg_fsm`` and ``resync`` (derived values, SAM) and ``tx_ctrl`` (prescaler and mode).
+  ``bus_mon`` counts the sample values of the default timing.
+* The active flops keep what they hold: ACTIVE_PRESCALER .. ACTIVE_SAM (0x10 .. 0x16), STATUS2
+  bits 3..1 and the output ``o_mode`` read the flops, so the host sees what was hit, until the next
+  accepted commit or reset.
 * A change into the default set in the middle of a bit moves the position compares to the default
   values: a position at or beyond the default ``bit_last`` ends that bit at once. From the next bit
   start every bit is a default bit; sample points come, the bus-idle count runs, and the next
