@@ -381,7 +381,7 @@ module olive_sync_top
   assign o_bus_idle = bus_idle;
   assign o_hs_enabled = hs_enable;
   assign o_irq = irq;
-  assign o_mode = run_mode;
+  assign o_mode = mode;
 
   // Assertions: invariants that span units, seen at the pins and the unit boundaries
 `ifndef SYNTHESIS
