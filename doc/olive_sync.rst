@@ -785,10 +785,15 @@ row   the active set is plausible when                 it holds for every accept
 11    ``bit_last`` <= 16 574                           the longest legal bit
 12    P <= ``sjw_clks``                                SJW >= 1
 13    ``sp_pos`` + ``sjw_clks`` <= ``bit_last`` + 1    SJW <= PHASE_SEG2
+14    ``ps1_start`` <= 32P + P                         PROP_SEG <= 32
+15    ``sp_pos`` <= ``ps1_start`` + 16P                PHASE_SEG1 <= 16
+16    ``bit_last`` + 1 <= ``sp_pos`` + 16P             PHASE_SEG2 <= 16
+17    ``sjw_clks`` <= 16P                              SJW <= 16
 ====  ===============================================  =========================================
 
 ``ps1_start`` is not ordered against the triple-sampling positions (with PHASE_SEG1 = 1 or 2,
-``sam_first_pos`` lies at or before it), so rows 5 to 7 bound it from both sides instead. Rows 8
+``sam_first_pos`` lies at or before it), so rows 5, 6, 14 and 15 bound it from both sides
+instead; 16P and 32P are constant shifts of P. Rows 8
 and 9 are exact: any change of ``sam_first_pos``, ``sam_second_pos`` or ``sp_pos`` alone, an even
 number of flipped bits included, fails one of them, and so does any change of the derived
 prescaler (row 4). An even number of flips in a field is caught when it leaves the field's range
