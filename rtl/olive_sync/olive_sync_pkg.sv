@@ -270,6 +270,8 @@ package olive_sync_pkg;
                                             input timing_derived_t derived);
     logic [PLAUSIBLE_W-1:0] quantum;
     logic [PLAUSIBLE_W-1:0] two_quanta;
+    logic [PLAUSIBLE_W-1:0] sixteen_quanta;
+    logic [PLAUSIBLE_W-1:0] thirty_three_quanta;
     logic [PLAUSIBLE_W-1:0] ps1_start;
     logic [PLAUSIBLE_W-1:0] sp_pos;
     logic [PLAUSIBLE_W-1:0] bit_end;
@@ -279,6 +281,9 @@ package olive_sync_pkg;
     logic order_ok;
     quantum = PLAUSIBLE_W'(derived.prescaler);
     two_quanta = {quantum[PLAUSIBLE_W-2:0], 1'b0};
+    // The largest legal fields as constant shifts of P: 16 quanta and 32 + 1 quanta
+    sixteen_quanta = {quantum[PLAUSIBLE_W-5:0], 4'b0000};
+    thirty_three_quanta = {quantum[PLAUSIBLE_W-6:0], 5'b00000} + quantum;
     ps1_start = PLAUSIBLE_W'(derived.ps1_start);
     sp_pos = PLAUSIBLE_W'(derived.sp_pos);
     // N = bit_last + 1, compared instead of bit_last so that no term needs a subtraction
@@ -295,7 +300,11 @@ package olive_sync_pkg;
              && ((sp_pos + two_quanta) <= bit_end)
              && (derived.bit_last <= POS_LAST_MAX)
              && (quantum <= sjw_clks)
-             && ((sp_pos + sjw_clks) <= bit_end);
+             && ((sp_pos + sjw_clks) <= bit_end)
+             && (ps1_start <= thirty_three_quanta)
+             && (sp_pos <= (ps1_start + sixteen_quanta))
+             && (bit_end <= (sp_pos + sixteen_quanta))
+             && (sjw_clks <= sixteen_quanta);
     return timing_is_legal(timing) && mode_cfg_is_legal(mode_cfg) && order_ok;
   endfunction
 
