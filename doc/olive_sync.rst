@@ -763,9 +763,9 @@ Plausibility of the active configuration
 
 Parity catches every odd number of flipped bits in one value, and no even number. In every clock
 ``cfg`` also checks the active flops against the relations that every accepted set satisfies, with
-compares, additions and constant shifts only (P here is the derived prescaler, which the check
-requires to equal the PRESCALER field; the sums are formed one bit wider than their terms, so none
-wraps):
+compares, additions, subtractions and constant shifts only (P here is the derived prescaler, which
+the check requires to equal the PRESCALER field; sums and differences are formed one bit wider than
+the positions, so none wraps):
 
 ====  ===============================================  =========================================
 row   the active set is plausible when                 it holds for every accepted set because
@@ -793,7 +793,8 @@ row   the active set is plausible when                 it holds for every accept
 
 ``ps1_start`` is not ordered against the triple-sampling positions (with PHASE_SEG1 = 1 or 2,
 ``sam_first_pos`` lies at or before it), so rows 5, 6, 14 and 15 bound it from both sides
-instead; 16P and 32P are constant shifts of P. Rows 8
+instead; 16P and 32P are constant shifts of P. Row 7 follows from rows 5, 6, 8 and 9, and row 17
+from rows 13 and 16, so the hardware does not compute them. Rows 8
 and 9 are exact: any change of ``sam_first_pos``, ``sam_second_pos`` or ``sp_pos`` alone, an even
 number of flipped bits included, fails one of them, and so does any change of the derived
 prescaler (row 4). An even number of flips in a field is caught when it leaves the field's range
