@@ -262,8 +262,11 @@ package olive_sync_pkg;
   endfunction
 
   // Plausibility of an active set: the relations every accepted set satisfies, by compares,
-  // additions and constant shifts only. The sums are one bit wider than their terms, so none wraps.
-  // It cannot tell whether a position is the right multiple of the prescaler.
+  // additions, subtractions and constant shifts only. Every sum and difference is one bit wider
+  // than the positions, so none wraps and a difference whose top bit is set was negative (N up to
+  // 2^15 can read negative against a small SP: such a bit_last fails its bound anyway). It cannot
+  // tell whether a position is the right multiple of the prescaler. P <= SP - 2P and
+  // SJWP <= 16P follow from the other relations and are not computed.
   localparam int PLAUSIBLE_W = POS_W + 1;
 
   function automatic logic timing_plausible(input timing_t timing, input mode_cfg_t mode_cfg,
@@ -278,6 +281,10 @@ package olive_sync_pkg;
     logic [PLAUSIBLE_W-1:0] sjw_clks;
     logic [PLAUSIBLE_W-1:0] sam_first;
     logic [PLAUSIBLE_W-1:0] sam_second;
+    logic [PLAUSIBLE_W-1:0] phase1_clks;
+    logic [PLAUSIBLE_W-1:0] phase2_clks;
+    logic [PLAUSIBLE_W-1:0] first_to_second;
+    logic [PLAUSIBLE_W-1:0] second_to_sp;
     logic order_ok;
     quantum = PLAUSIBLE_W'(derived.prescaler);
     two_quanta = {quantum[PLAUSIBLE_W-2:0], 1'b0};
@@ -286,25 +293,29 @@ package olive_sync_pkg;
     thirty_three_quanta = {quantum[PLAUSIBLE_W-6:0], 5'b00000} + quantum;
     ps1_start = PLAUSIBLE_W'(derived.ps1_start);
     sp_pos = PLAUSIBLE_W'(derived.sp_pos);
-    // N = bit_last + 1, compared instead of bit_last so that no term needs a subtraction
+    // N = bit_last + 1
     bit_end = PLAUSIBLE_W'(derived.bit_last) + PLAUSIBLE_W'(1);
     sjw_clks = PLAUSIBLE_W'(derived.sjw_clks);
     sam_first = PLAUSIBLE_W'(derived.sam_first_pos);
     sam_second = PLAUSIBLE_W'(derived.sam_second_pos);
+    // PHASE_SEG1 and PHASE_SEG2 in clocks, and the steps between the three samples; the order
+    // rows need each difference non-negative, so the top bit stands for "negative"
+    phase1_clks = sp_pos - ps1_start;
+    phase2_clks = bit_end - sp_pos;
+    first_to_second = sam_second - sam_first;
+    second_to_sp = sp_pos - sam_second;
     order_ok = (derived.prescaler == timing.prescaler)
              && (two_quanta <= ps1_start)
-             && ((ps1_start + quantum) <= sp_pos)
-             && (quantum <= sam_first)
-             && ((sam_first + quantum) == sam_second)
-             && ((sam_second + quantum) == sp_pos)
-             && ((sp_pos + two_quanta) <= bit_end)
+             && !phase1_clks[PLAUSIBLE_W-1] && (quantum <= phase1_clks)
+             && (first_to_second == quantum)
+             && (second_to_sp == quantum)
+             && !phase2_clks[PLAUSIBLE_W-1] && (two_quanta <= phase2_clks)
              && (derived.bit_last <= POS_LAST_MAX)
              && (quantum <= sjw_clks)
-             && ((sp_pos + sjw_clks) <= bit_end)
+             && (sjw_clks <= phase2_clks)
              && (ps1_start <= thirty_three_quanta)
-             && (sp_pos <= (ps1_start + sixteen_quanta))
-             && (bit_end <= (sp_pos + sixteen_quanta))
-             && (sjw_clks <= sixteen_quanta);
+             && (phase1_clks <= sixteen_quanta)
+             && (phase2_clks <= sixteen_quanta);
     return timing_is_legal(timing) && mode_cfg_is_legal(mode_cfg) && order_ok;
   endfunction
 
