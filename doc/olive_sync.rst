@@ -856,7 +856,11 @@ after a transmit point, at a dominant-timeout release, at a fail-silent hold or 
 ``o_hard_sync`` and ``o_resync`` never come together; the active set changes only at the end of a
 bit on an idle bus; ``o_irq`` equals the OR of both flag registers masked; ``o_can_tx`` is
 recessive in LISTEN_ONLY, LOOPBACK_INTERNAL and FAIL_SILENT; the prescaler changes only while the
-receive filter is quiet. Assertions whose invariant assumes an
+receive filter is quiet; the timing units run on the active set outside FAIL_SILENT and on the
+default set inside it. ``seg_fsm`` asserts that a position at or beyond the last clock of the
+longest legal bit ends the bit and that, with an intact set, no bit runs longer than the longest
+legal bit and one legal lengthening; ``cfg`` that the default set is in use from the clock after a
+fault and that an accepted commit clears FAIL_SILENT. Assertions whose invariant assumes an
 intact configuration are disabled while ``cfg`` reports a configuration fault (``o_config_fault``:
 a configuration fault now, or FAIL_SILENT).
 
