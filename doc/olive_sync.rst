@@ -106,7 +106,7 @@ port                  dir  width  reset    kind     meaning
 ``o_bus_idle``        out  1      0        level    at least 11 consecutive recessive sample values
 ``o_hs_enabled``      out  1      0        level    at least 10 consecutive recessive sample values
 ``o_irq``             out  1      0        level    any flag set whose mask bit is set
-``o_mode``            out  2      0        level    operating mode in use (``op_mode_e``)
+``o_mode``            out  2      0        level    committed operating mode (``op_mode_e``)
 ====================  ===  =====  =======  =======  ================================================
 
 Parameters
@@ -379,8 +379,9 @@ Bit interface
 * ``o_hard_sync``, ``o_resync``: one clock after the edge clock. A full or limited resync raises
   ``o_resync``; a hard sync raises ``o_hard_sync``; ``ACT_NONE`` raises neither.
 * ``o_bus_idle``, ``o_hs_enabled``: levels from the bus monitor.
-* ``o_mode``: the operating mode in use: the committed mode from the active-set flop, and NORMAL
-  while FAIL_SILENT is set (`Recovery on the default set`_). In LISTEN_ONLY the layer
+* ``o_mode``: the committed operating mode, from the active-set flop; while FAIL_SILENT is set it
+  shows the flop as hit, and the mode in use is NORMAL (`Recovery on the default set`_). In
+  LISTEN_ONLY the layer
   sends no acknowledge and no error flag; in the loopbacks it acknowledges its own frames.
 
 Bus monitor
@@ -481,8 +482,8 @@ LOOPBACK_INTERNAL   2     the receive filter takes the transmit level instead of
 LOOPBACK_EXTERNAL   3     drives and receives the pins as NORMAL
 ==================  ====  ====================================================================
 
-Codes 4 .. 255 are refused at commit. The committed mode is STATUS2 bits 2..1 and, outside
-FAIL_SILENT, the output ``o_mode``; while FAIL_SILENT is set the mode in use is NORMAL
+Codes 4 .. 255 are refused at commit. The committed mode is the output ``o_mode`` and STATUS2 bits
+2..1; while FAIL_SILENT is set the mode in use is NORMAL whatever they show
 (`Recovery on the default set`_). The holds act on the flops in the clock after the commit, the first clock of the next bit.
 
 Configuration
@@ -762,9 +763,9 @@ Plausibility of the active configuration
 
 Parity catches every odd number of flipped bits in one value, and no even number. In every clock
 ``cfg`` also checks the active flops against the relations that every accepted set satisfies, with
-compares, additions and constant shifts only (P here is the derived prescaler, which the check
-requires to equal the PRESCALER field; the sums are formed one bit wider than their terms, so none
-wraps):
+compares, additions, subtractions and constant shifts only (P here is the derived prescaler, which
+the check requires to equal the PRESCALER field; sums and differences are formed one bit wider than
+the positions, so none wraps):
 
 ====  ===============================================  =========================================
 row   the active set is plausible when                 it holds for every accepted set because
@@ -784,10 +785,16 @@ row   the active set is plausible when                 it holds for every accept
 11    ``bit_last`` <= 16 574                           the longest legal bit
 12    P <= ``sjw_clks``                                SJW >= 1
 13    ``sp_pos`` + ``sjw_clks`` <= ``bit_last`` + 1    SJW <= PHASE_SEG2
+14    ``ps1_start`` <= 32P + P                         PROP_SEG <= 32
+15    ``sp_pos`` <= ``ps1_start`` + 16P                PHASE_SEG1 <= 16
+16    ``bit_last`` + 1 <= ``sp_pos`` + 16P             PHASE_SEG2 <= 16
+17    ``sjw_clks`` <= 16P                              SJW <= 16
 ====  ===============================================  =========================================
 
 ``ps1_start`` is not ordered against the triple-sampling positions (with PHASE_SEG1 = 1 or 2,
-``sam_first_pos`` lies at or before it), so rows 5 to 7 bound it from both sides instead. Rows 8
+``sam_first_pos`` lies at or before it), so rows 5, 6, 14 and 15 bound it from both sides
+instead; 16P and 32P are constant shifts of P. Row 7 follows from rows 5, 6, 8 and 9, and row 17
+from rows 13 and 16, so the hardware does not compute them. Rows 8
 and 9 are exact: any change of ``sam_first_pos``, ``sam_second_pos`` or ``sp_pos`` alone, an even
 number of flipped bits included, fails one of them, and so does any change of the derived
 prescaler (row 4). An even number of flips in a field is caught when it leaves the field's range
@@ -816,10 +823,11 @@ runs on it, because FAIL_SILENT holds ``o_can_tx`` recessive.
   harmless. Selecting on the flop keeps the parity and plausibility logic off the per-clock
   position path; the selection adds one 2:1 multiplexer level behind flops.
 * Units on the default set: ``rx_filter`` (prescaler and the internal-loopback selection),
-  ``seg_fsm`` and ``resync`` (derived values, SAM), ``tx_ctrl`` (prescaler and mode) and the
-  output ``o_mode``. ``bus_mon`` counts the sample values of the default timing.
-* The active flops keep what they hold: ACTIVE_PRESCALER .. ACTIVE_SAM (0x10 .. 0x16) and STATUS2
-  bits 3..1 read the flops, so the host sees what was hit, until the next accepted commit or reset.
+  ``seg_fsm`` and ``resync`` (derived values, SAM) and ``tx_ctrl`` (prescaler and mode).
+  ``bus_mon`` counts the sample values of the default timing.
+* The active flops keep what they hold: ACTIVE_PRESCALER .. ACTIVE_SAM (0x10 .. 0x16), STATUS2
+  bits 3..1 and the output ``o_mode`` read the flops, so the host sees what was hit, until the next
+  accepted commit or reset.
 * A change into the default set in the middle of a bit moves the position compares to the default
   values: a position at or beyond the default ``bit_last`` ends that bit at once. From the next bit
   start every bit is a default bit; sample points come, the bus-idle count runs, and the next
@@ -848,7 +856,11 @@ after a transmit point, at a dominant-timeout release, at a fail-silent hold or 
 ``o_hard_sync`` and ``o_resync`` never come together; the active set changes only at the end of a
 bit on an idle bus; ``o_irq`` equals the OR of both flag registers masked; ``o_can_tx`` is
 recessive in LISTEN_ONLY, LOOPBACK_INTERNAL and FAIL_SILENT; the prescaler changes only while the
-receive filter is quiet. Assertions whose invariant assumes an
+receive filter is quiet; the timing units run on the active set outside FAIL_SILENT and on the
+default set inside it. ``seg_fsm`` asserts that a position at or beyond the last clock of the
+longest legal bit ends the bit and that, with an intact set, no bit runs longer than the longest
+legal bit and one legal lengthening; ``cfg`` that the default set is in use from the clock after a
+fault and that an accepted commit clears FAIL_SILENT. Assertions whose invariant assumes an
 intact configuration are disabled while ``cfg`` reports a configuration fault (``o_config_fault``:
 a configuration fault now, or FAIL_SILENT).
 
