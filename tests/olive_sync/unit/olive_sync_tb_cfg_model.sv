@@ -112,7 +112,7 @@ package olive_sync_tb_cfg_model;
     int sjw_clks;
     int sam_first;
     int sam_second;
-    bit rows[13];  // rows[k] is row k + 1 of the table
+    bit rows[17];  // rows[k] is row k + 1 of the table
     prescaler_clks = int'(derived.prescaler);
     ps1_start = int'(derived.ps1_start);
     sp_pos = int'(derived.sp_pos);
@@ -133,6 +133,10 @@ package olive_sync_tb_cfg_model;
     rows[10] = (bit_end - 1 <= LONGEST_BIT_LAST);
     rows[11] = (prescaler_clks <= sjw_clks);
     rows[12] = (sp_pos + sjw_clks <= bit_end);
+    rows[13] = (ps1_start <= 33 * prescaler_clks);
+    rows[14] = (sp_pos <= ps1_start + 16 * prescaler_clks);
+    rows[15] = (bit_end <= sp_pos + 16 * prescaler_clks);
+    rows[16] = (sjw_clks <= 16 * prescaler_clks);
     foreach (rows[row]) if (!rows[row]) return 1'b0;
     return 1'b1;
   endfunction
