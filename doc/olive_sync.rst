@@ -613,8 +613,7 @@ x a period of 127), so every 1-, 2- and 3-bit error in the covered bytes of any 
   not LEN + 1), not counted as a CRC error.
 
 Worked examples (computed by ``tests/olive_sync/common/spi_crc8.py``, a Python model independent of
-the RTL; ``XX`` stands for the CRC byte of the write frame in its format with LEN, to be filled in
-from that model):
+the RTL):
 
 ======================================================  ======================================
 frame                                                   bytes
