@@ -78,8 +78,8 @@ module olive_sync_seg_fsm
     position_inc = position_r + POS_ONE;
     lengthen_position = position_inc - i_derived.sjw_clks;
     shorten_sum = position_r + i_derived.sjw_clks;
-    // c + 1 + SJWP equals N exactly when c + SJWP equals N - 1: the shortened bit ends here
-    shorten_to_zero = (shorten_sum == i_derived.bit_last);
+    // c + 1 + SJWP reaches N when c + SJWP reaches N - 1: the shortened bit ends here (bounded)
+    shorten_to_zero = (shorten_sum >= i_derived.bit_last) || (shorten_sum >= POS_LAST_MAX);
     shorten_position = shorten_to_zero ? POS_ZERO : (position_inc + i_derived.sjw_clks);
     // Bounded compares: with a legal set they equal the exact ones, and with any other value a
     // bit still ends, at bit_last or at the last clock of the longest legal bit
