@@ -17,7 +17,7 @@ TEST_RUNS := $(foreach tb,$(TB),$(foreach s,$(SEED_NAMES),$(BUILD)/test/$(tb)/$(
 VERILATOR_SIM_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
   -Wno-fatal -Wno-lint -Wno-style --build-jobs 2
 
-.PHONY: all lint test elab pnr gatesim tools help clean
+.PHONY: all lint test elab coverage pnr gatesim tools help clean
 .SECONDARY:
 
 all: lint test elab
@@ -27,6 +27,7 @@ help:
 	@echo "make test   every unit and top-level test on the named seeds ($(SEED_NAMES))"
 	@echo "make test TB=tb_rx_filter   one test"
 	@echo "make elab   Yosys elaboration: no latch, loop, undriven or multiply driven net"
+	@echo "make coverage   line, branch and cover-point coverage over every test and seed"
 	@echo "make pnr    OpenROAD flow on sky130hd (release only)"
 	@echo "make gatesim   gate-level checks of the netlist from make pnr (release only)"
 
@@ -101,6 +102,59 @@ test: tools
 	  echo "$$verdict spi_crc8 worked examples and vectors log $(BUILD)/test/spi_crc8/run.log" \
 	  > $(CRC_CHECK)
 	@bash tests/summarize.sh $(TEST_RUNS) $(CRC_CHECK)
+
+# Coverage: every test of make test on the same seeds, built a second time with line, branch and
+# user coverage and with the cover points bound into the units. The check merges the runs' data
+# and fails below 90 % of the RTL's lines or branches, on any cover point never hit, and on any
+# run that left no data (a failing test writes none).
+COV_DIR := $(BUILD)/coverage
+COV_FLAGS := --coverage-line --coverage-user
+COV_POINTS := $(sort $(wildcard tests/olive_sync/cover/*.sv))
+COV_EXCLUSIONS := tests/olive_sync/coverage_exclusions.txt
+COV_RUNS := $(foreach tb,$(TB),$(foreach s,$(SEED_NAMES),$(COV_DIR)/$(tb)/$(word 1,$(subst :, ,$(s))).dat))
+
+define coverage_rules
+$(COV_DIR)/$(1)/V$(1): $(TB_SOURCES) $(COV_POINTS) $(wildcard $(RTL_FILES)) $(RTL_LIST)
+	$$(call need_tool,verilator)
+	@mkdir -p $(COV_DIR)/$(1)
+	@dir=$$$$(dirname $$$$(ls tests/olive_sync/*/$(1).sv)); \
+	verilator $(VERILATOR_SIM_FLAGS) $(COV_FLAGS) --top-module $(1) -Mdir $(COV_DIR)/$(1)/obj \
+	  -o ../V$(1) -f $$$$dir/$(1).f $$$$dir/$(1).sv $(COV_POINTS) > $(COV_DIR)/$(1)/build.log 2>&1 || \
+	  { tail -30 $(COV_DIR)/$(1)/build.log; echo "FAIL: coverage build $(1)"; exit 1; }
+$(foreach s,$(SEED_NAMES),$(call coverage_seed_rule,$(1),$(word 1,$(subst :, ,$(s))),$(word 2,$(subst :, ,$(s)))))
+endef
+
+define coverage_seed_rule
+$(COV_DIR)/$(1)/$(2).dat: $(COV_DIR)/$(1)/V$(1)
+	@mkdir -p $(COV_DIR)/$(1)/$(2)
+	@timeout 1800 $(COV_DIR)/$(1)/V$(1) +verilator+rand+reset+2 +verilator+seed+$(3) +seed=$(3) \
+	  +outdir=$(COV_DIR)/$(1)/$(2) +verilator+coverage+file+$(COV_DIR)/$(1)/$(2)/coverage.dat \
+	  > $(COV_DIR)/$(1)/$(2)/run.log 2>&1 || \
+	  { echo "FAIL: coverage run $(1) seed $(2): exit code $$$$?, log $(COV_DIR)/$(1)/$(2)/run.log"; \
+	    exit 1; }
+	@grep -qE "^RESULT $(1) cases=[1-9][0-9]* errors=0$$$$" $(COV_DIR)/$(1)/$(2)/run.log || \
+	  { echo "FAIL: coverage run $(1) seed $(2): no passing RESULT line"; exit 1; }
+	@mv $(COV_DIR)/$(1)/$(2)/coverage.dat $$@
+
+endef
+
+$(foreach tb,$(TESTBENCHES),$(eval $(call coverage_rules,$(tb))))
+
+coverage:
+	$(call need_tool,verilator)
+	$(call need_tool,verilator_coverage)
+	$(call need_tool,python3)
+	@rm -f $(COV_RUNS) $(COV_DIR)/merged.dat $(COV_DIR)/merged.info
+	@$(MAKE) --no-print-directory -j$(JOBS) -k $(COV_RUNS) || true
+	@present=$$(ls $(COV_RUNS) 2>/dev/null); \
+	  if [ -n "$$present" ]; then \
+	    verilator_coverage --write $(COV_DIR)/merged.dat $$present > $(COV_DIR)/merge.log 2>&1 && \
+	    verilator_coverage --write-info $(COV_DIR)/merged.info $(COV_DIR)/merged.dat \
+	      >> $(COV_DIR)/merge.log 2>&1 || { cat $(COV_DIR)/merge.log; echo "FAIL: merge"; exit 1; }; \
+	  fi
+	@python3 tests/coverage_check.py --merged $(COV_DIR)/merged.dat --rtl rtl/olive_sync/ \
+	  --exclusions $(COV_EXCLUSIONS) --plan doc/olive_sync.rst --report $(COV_DIR)/uncovered.txt \
+	  --points $(COV_POINTS) --runs $(COV_RUNS)
 
 # Stock OpenROAD flow on sky130hd; work and results stay in the build folder
 pnr:
