@@ -110,16 +110,18 @@ test: tools
 COV_DIR := $(BUILD)/coverage
 COV_FLAGS := --coverage-line --coverage-user
 COV_POINTS := $(sort $(wildcard tests/olive_sync/cover/*.sv))
+COV_CONFIG := tests/olive_sync/cover/olive_sync_cover.vlt
 COV_EXCLUSIONS := tests/olive_sync/coverage_exclusions.txt
 COV_RUNS := $(foreach tb,$(TB),$(foreach s,$(SEED_NAMES),$(COV_DIR)/$(tb)/$(word 1,$(subst :, ,$(s))).dat))
 
 define coverage_rules
-$(COV_DIR)/$(1)/V$(1): $(TB_SOURCES) $(COV_POINTS) $(wildcard $(RTL_FILES)) $(RTL_LIST)
+$(COV_DIR)/$(1)/V$(1): $(TB_SOURCES) $(COV_POINTS) $(COV_CONFIG) $(wildcard $(RTL_FILES)) $(RTL_LIST)
 	$$(call need_tool,verilator)
 	@mkdir -p $(COV_DIR)/$(1)
 	@dir=$$$$(dirname $$$$(ls tests/olive_sync/*/$(1).sv)); \
 	verilator $(VERILATOR_SIM_FLAGS) $(COV_FLAGS) --top-module $(1) -Mdir $(COV_DIR)/$(1)/obj \
-	  -o ../V$(1) -f $$$$dir/$(1).f $$$$dir/$(1).sv $(COV_POINTS) > $(COV_DIR)/$(1)/build.log 2>&1 || \
+	  -o ../V$(1) $(COV_CONFIG) -f $$$$dir/$(1).f $$$$dir/$(1).sv $(COV_POINTS) \
+	  > $(COV_DIR)/$(1)/build.log 2>&1 || \
 	  { tail -30 $(COV_DIR)/$(1)/build.log; echo "FAIL: coverage build $(1)"; exit 1; }
 $(foreach s,$(SEED_NAMES),$(call coverage_seed_rule,$(1),$(word 1,$(subst :, ,$(s))),$(word 2,$(subst :, ,$(s)))))
 endef

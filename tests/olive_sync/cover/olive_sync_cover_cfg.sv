@@ -18,6 +18,7 @@ module olive_sync_cover_cfg
     input logic    i_shadow_mode_ok,
     input logic    i_shadow_legal,
     input logic    i_parity_mismatch,
+    input logic    i_active_plausible,
     input logic    i_fail_silent,
     input logic    i_commit,
     input logic    i_refused,
@@ -76,6 +77,11 @@ module olive_sync_cover_cfg
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_fail_silent && i_commit_cond &&
                   i_shadow_legal);
 
+  // An upset that keeps parity but leaves the active set implausible
+  c_implausible_fault :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_fail_silent && !i_parity_mismatch && !i_active_plausible);
+
   c_refused_in_fail_silent :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_fail_silent && i_refused);
 
@@ -101,6 +107,7 @@ bind olive_sync_cfg olive_sync_cover_cfg u_cover_cfg (
     .i_shadow_mode_ok(shadow_mode_ok),
     .i_shadow_legal(shadow_legal),
     .i_parity_mismatch(parity_mismatch),
+    .i_active_plausible(active_plausible),
     .i_fail_silent(fail_silent_r),
     .i_commit(o_commit),
     .i_refused(o_refused),

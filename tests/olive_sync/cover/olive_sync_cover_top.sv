@@ -11,7 +11,8 @@ module olive_sync_cover_top
     input sync_action_e i_action,
     input logic         i_hs_enable,
     input logic         i_bus_idle,
-    input logic         i_tx_level
+    input logic         i_tx_level,
+    input logic         i_fail_silent
 );
 
   logic hard_sync_edge;
@@ -44,6 +45,10 @@ module olive_sync_cover_top
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       i_sample_point && (i_mode == MODE_LOOPBACK_EXTERNAL));
 
+  // Fail-silent: reception goes on, on the default timing set
+  c_fail_silent_receiving :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_sample_point && i_fail_silent);
+
   c_sam_in_use :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_sample_point && i_sam);
 
@@ -74,5 +79,6 @@ bind olive_sync_top olive_sync_cover_top u_cover_top (
     .i_action(action),
     .i_hs_enable(hs_enable),
     .i_bus_idle(bus_idle),
-    .i_tx_level(tx_level)
+    .i_tx_level(tx_level),
+    .i_fail_silent(fail_silent)
 );
