@@ -973,3 +973,279 @@ Known limits
   value alone (`Triple sampling`_).
 * The bit-stream layer must present ``i_tx_bit`` within one clock of ``o_sample_point`` in the worst
   case (an early edge right after the sample point).
+
+Test plan
+=========
+
+``make coverage`` builds every test of ``make test`` a second time, with Verilator's line, branch
+and user coverage, runs each on the same named seeds, merges the data with
+``verilator_coverage`` and checks it with ``tests/coverage_check.py``:
+
+* at least 90 % of the RTL's lines and 90 % of its branch arms (every ``if`` and ``else`` arm, every
+  ``case`` item and every arm of a ``?:`` choice), counted over all instances of a unit; the
+  benches, models and the reference model carry no points;
+* every exclusion listed, with its reason, in ``tests/olive_sync/coverage_exclusions.txt``; an
+  exclusion that matches no point, or one that a test hits, fails;
+* every cover point below hit at least once. The points are ``cover property`` statements in
+  ``tests/olive_sync/cover/``, bound into the units and the top in the coverage build only, so
+  that a unit test and a top-level test both count. Counts are read from the coverage data
+  (Verilator's ``get_coverage()`` returns 0), and the properties are single-clock conditions
+  (Verilator does not check the sequence operators ``or``, ``within`` and ``[->N]``).
+
+A run that fails writes no coverage data; ``make coverage`` then fails and names it. The phase
+errors are in clocks: SJWP = SJW x P, N the bit length. The last column names the tests whose runs
+hit the point in the measured run of this revision.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - cover point
+     - what it covers
+     - hit by
+   * - ``c_late_below_sjw``
+     - late edge with e = SJW x P - 1 clocks: full correction
+     - tb_sam, tb_timing, tb_top_error_traffic, tb_top_limited_resync
+   * - ``c_late_at_sjw``
+     - late edge with e = SJW x P: the largest full correction
+     - tb_sam, tb_timing, tb_top_error_traffic, tb_top_limited_resync
+   * - ``c_late_above_sjw``
+     - late edge with e = SJW x P + 1: PHASE_SEG1 lengthened by SJW x P only
+     - tb_sam, tb_timing, tb_top_limited_resync
+   * - ``c_early_below_sjw``
+     - early edge with -e = SJW x P - 1: full correction, next bit at the edge
+     - tb_sam, tb_timing
+   * - ``c_early_at_sjw``
+     - early edge with -e = SJW x P: the largest full correction
+     - tb_sam, tb_timing
+   * - ``c_early_above_sjw``
+     - early edge with -e = SJW x P + 1: PHASE_SEG2 shortened by SJW x P only
+     - tb_sam, tb_timing
+   * - ``c_edge_in_phase_seg2``
+     - eligible edge inside PHASE_SEG2 (early edge)
+     - tb_sam, tb_timing, tb_top_error_traffic, tb_top_gate_traffic, tb_top_glitch, tb_top_limited_resync
+   * - ``c_edge_in_sample_clock``
+     - eligible edge in the sample clock (a late edge; the sample moves)
+     - tb_sam, tb_timing
+   * - ``c_edge_in_sync_seg``
+     - edge at position 1 .. P-1, corrected here, not in ISO 11898-1
+     - tb_sam, tb_timing, tb_top_error_traffic, tb_top_glitch, tb_top_limited_resync
+   * - ``c_edge_at_bit_start``
+     - edge at position 0: e = 0, no correction
+     - tb_sam, tb_timing, tb_top_error_traffic, tb_top_gate_traffic
+   * - ``c_own_echo_ignored``
+     - late edge while driving dominant: the transmitter rule
+     - tb_timing, tb_top_error_traffic, tb_top_gate_traffic, tb_top_limited_resync
+   * - ``c_hard_sync_before_sp``
+     - hard sync before the sample point: the bit restarts
+     - tb_sam, tb_timing, tb_top_error_traffic, tb_top_gate_traffic, tb_top_glitch, tb_top_limited_resync
+   * - ``c_hard_sync_after_sp``
+     - hard sync after the sample point: the next bit starts at the edge
+     - tb_sam, tb_timing, tb_top_error_traffic, tb_top_glitch, tb_top_limited_resync
+   * - ``c_second_edge_ignored``
+     - second edge in one sample-point interval: not eligible
+     - tb_sam, tb_timing
+   * - ``c_edge_after_dominant_sample``
+     - edge after a dominant sample: not eligible
+     - tb_sam, tb_timing, tb_top_error_traffic
+   * - ``c_limited_lengthen``
+     - limited resync, ACT_LENGTHEN
+     - tb_sam, tb_timing, tb_top_error_traffic, tb_top_gate_traffic, tb_top_limited_resync
+   * - ``c_limited_shorten``
+     - limited resync, ACT_SHORTEN
+     - tb_sam, tb_timing
+   * - ``c_shorten_to_bit_end``
+     - a shortening whose new position is the bit end
+     - tb_sam, tb_timing
+   * - ``c_sam_discard_on_sync``
+     - triple sampling: samples taken before a synchronization discarded
+     - tb_sam, tb_timing
+   * - ``c_sam_outvoted``
+     - triple sampling: the majority outvotes the sample-clock level
+     - tb_sam, tb_timing
+   * - ``c_sam_sample_missing``
+     - triple sampling: a sample clock with an earlier sample missing (known limit)
+     - tb_sam, tb_timing
+   * - ``c_prescaler_one``
+     - the shortest quantum, P = 1, in use
+     - tb_sam, tb_timing
+   * - ``c_glitch_filtered``
+     - a pulse of at most P samples removed by the filter
+     - tb_rx_filter, tb_sam, tb_top_glitch
+   * - ``c_loopback_internal_edge``
+     - LOOPBACK_INTERNAL: a receive edge from the transmit level
+     - tb_rx_filter
+   * - ``c_hs_enabled_not_idle``
+     - ten recessive samples, not eleven: hard sync enabled, bus not idle
+     - tb_bus_mon, tb_top_error_traffic, tb_top_gate_traffic, tb_top_glitch, tb_top_limited_resync
+   * - ``c_dominant_after_idle``
+     - a dominant sample on an idle bus
+     - tb_bus_mon, tb_top_error_traffic, tb_top_gate_traffic, tb_top_glitch, tb_top_limited_resync
+   * - ``c_bus_dom_timeout``
+     - bus dominant timeout raised
+     - tb_bus_mon
+   * - ``c_bus_dom_exact_limit``
+     - a dominant run of exactly DOM_TIMEOUT_CLKS: no timeout
+     - tb_bus_mon
+   * - ``c_bit_error``
+     - bit error
+     - tb_top_error_traffic, tb_top_gate_traffic, tb_top_limited_resync
+   * - ``c_tx_dom_timeout``
+     - transmit dominant timeout: output released
+     - not hit: make coverage fails on it
+   * - ``c_tx_dom_timeout_loopback``
+     - transmit dominant timeout in LOOPBACK_INTERNAL
+     - not hit: make coverage fails on it
+   * - ``c_tx_release_kept``
+     - a dominant bit at a transmit point while released: release kept
+     - not hit: make coverage fails on it
+   * - ``c_tx_release_ended``
+     - a recessive bit at a transmit point while released: release ends
+     - not hit: make coverage fails on it
+   * - ``c_listen_only_hold``
+     - LISTEN_ONLY: a dominant bit offered, the output stays recessive
+     - not hit: make coverage fails on it
+   * - ``c_fail_silent_hold``
+     - fail-silent: a dominant bit offered, the output stays recessive
+     - not hit: make coverage fails on it
+   * - ``c_loop_delay_record``
+     - loop-delay record
+     - tb_top_error_traffic, tb_top_gate_traffic, tb_top_limited_resync
+   * - ``c_loop_delay_late``
+     - late echo: LOOP_DELAY_LATE
+     - not hit: make coverage fails on it
+   * - ``c_loop_edge_too_early``
+     - an edge sooner than the receive latency: no record
+     - tb_top_error_traffic
+   * - ``c_loop_window_closed``
+     - no edge before the sample clock: window closed, no record
+     - tb_top_error_traffic
+   * - ``c_spi_truncated``
+     - SPI frame cut inside a byte: dropped
+     - not hit: make coverage fails on it
+   * - ``c_spi_no_data``
+     - SPI frame with no data byte: dropped
+     - not hit: make coverage fails on it
+   * - ``c_spi_too_long``
+     - SPI frame with more data bytes than SPI_MAX_BYTES: dropped
+     - not hit: make coverage fails on it
+   * - ``c_spi_max_write``
+     - a write of SPI_MAX_BYTES bytes applied
+     - not hit: make coverage fails on it
+   * - ``c_spi_crc_error``
+     - CRC-format write with a bad CRC: CRC error
+     - not hit: make coverage fails on it
+   * - ``c_spi_crc_write``
+     - CRC-format write with a good CRC
+     - not hit: make coverage fails on it
+   * - ``c_spi_crc_read``
+     - CRC-format read
+     - not hit: make coverage fails on it
+   * - ``c_spi_crc_length_drop``
+     - CRC-format frame with a bad length: dropped
+     - not hit: make coverage fails on it
+   * - ``c_spi_address_wrap``
+     - a read byte fetched from 0x7F: the address wraps
+     - not hit: make coverage fails on it
+   * - ``c_spi_frame_over_reset``
+     - SCLK in a frame that began before reset ended: ignored
+     - not hit: make coverage fails on it
+   * - ``c_counter16_saturated``
+     - a 16-bit counter at 0xFFFF with a new event: saturation
+     - tb_regs
+   * - ``c_counter8_saturated``
+     - an 8-bit counter at 0xFF with a new event: saturation
+     - tb_regs
+   * - ``c_clear_counters``
+     - CLEAR_COUNTERS
+     - tb_regs, tb_top_limited_resync
+   * - ``c_clear_with_event``
+     - CLEAR_COUNTERS in the clock of a counted event: the clear wins
+     - tb_regs
+   * - ``c_flag_clear_with_event``
+     - a flag cleared in the clock of its event: the event wins
+     - tb_regs
+   * - ``c_locked_write``
+     - a frame with a locked write under CONTROL.LOCK
+     - tb_regs
+   * - ``c_irq_raised``
+     - o_irq rises
+     - tb_regs, tb_top_gate_traffic
+   * - ``c_read_snapshot``
+     - a read frame takes the counter snapshot
+     - tb_regs, tb_top_error_traffic, tb_top_gate_traffic, tb_top_limited_resync
+   * - ``c_config_write_mid_frame``
+     - a shadow write while the bus is not idle
+     - tb_cfg, tb_cov_plausibility, tb_top_error_traffic, tb_top_gate_traffic
+   * - ``c_config_committed``
+     - an accepted commit
+     - tb_cfg, tb_cov_plausibility, tb_top_error_traffic, tb_top_gate_traffic
+   * - ``c_refused_sjw``
+     - refused configuration: SJW larger than PHASE_SEG2
+     - tb_cfg
+   * - ``c_refused_range``
+     - refused configuration: a field out of its range
+     - tb_cfg
+   * - ``c_refused_mode``
+     - refused configuration: an illegal mode code
+     - tb_cfg
+   * - ``c_refused_parity``
+     - refused configuration: shadow parity mismatch
+     - tb_cfg
+   * - ``c_write_while_preparing``
+     - a shadow write while the derived values are prepared
+     - tb_cfg, tb_cov_plausibility, tb_top_error_traffic, tb_top_gate_traffic
+   * - ``c_commit_waits_ready``
+     - an idle bit end with a pending set not yet ready
+     - tb_cfg
+   * - ``c_commit_held_by_spi``
+     - commit held off by an SPI frame in progress
+     - tb_cfg
+   * - ``c_commit_held_by_filter``
+     - commit held off by a transition under qualification
+     - tb_cfg, tb_top_error_traffic
+   * - ``c_parity_fault``
+     - parity fault on the active set: fail-silent entered
+     - tb_cfg, tb_cov_plausibility
+   * - ``c_fault_recovered``
+     - fail-silent left by an accepted commit
+     - tb_cfg, tb_cov_plausibility
+   * - ``c_refused_in_fail_silent``
+     - a refused commit while fail-silent: it stays set
+     - tb_cfg
+   * - ``c_commit_over_mismatch``
+     - an accepted commit in the clock of a mismatch
+     - not hit: make coverage fails on it
+   * - ``c_mode_normal``
+     - a sample point in NORMAL
+     - tb_top_error_traffic, tb_top_gate_traffic, tb_top_glitch, tb_top_limited_resync
+   * - ``c_mode_listen_only``
+     - a sample point in LISTEN_ONLY
+     - not hit: make coverage fails on it
+   * - ``c_mode_loopback_internal``
+     - a sample point in LOOPBACK_INTERNAL
+     - not hit: make coverage fails on it
+   * - ``c_mode_loopback_external``
+     - a sample point in LOOPBACK_EXTERNAL
+     - tb_top_error_traffic
+   * - ``c_sam_in_use``
+     - a sample point with triple sampling on
+     - not hit: make coverage fails on it
+   * - ``c_hard_sync_intermission``
+     - hard sync in the third intermission bit
+     - tb_top_error_traffic
+   * - ``c_hard_sync_idle``
+     - hard sync (start of frame) on an idle bus
+     - tb_top_error_traffic, tb_top_gate_traffic, tb_top_glitch, tb_top_limited_resync
+   * - ``c_reset_mid_frame``
+     - reset in operation inside a frame
+     - tb_top_error_traffic, tb_top_glitch, tb_top_limited_resync
+   * - ``c_reset_while_transmitting``
+     - reset in operation while driving dominant
+     - tb_top_error_traffic
+   * - ``c_implausible_fault``
+     - an upset that keeps parity but fails the plausibility check
+     - tb_cov_plausibility
+   * - ``c_fail_silent_receiving``
+     - a sample point while fail-silent, on the default set
+     - not hit: make coverage fails on it

@@ -110,7 +110,7 @@ def read_plan(path, problems):
     for line in text[start:]:
         if re.fullmatch(r"=+", line.strip()) and names:
             break
-        match = re.match(r"^``(c_\w+)``", line)
+        match = re.match(r"^\s*(?:\*\s+-\s+)?``(c_\w+)``", line)
         if match:
             names.add(match.group(1))
     if not names:
@@ -150,9 +150,9 @@ def main():
     for fields, count in read_points(args.merged, problems):
         source, kind, kind_type = fields["f"], fields["o"], fields["t"]
         if any(source.startswith(folder) for folder in cover_dirs):
-            if kind_type != "user":
-                fail(problems, f"{source}:{fields['l']}: cover file point of type {kind_type}")
-            cover_counts[kind] += count
+            # The cover files' own lines and branches are test code, not measured
+            if kind_type == "user":
+                cover_counts[kind] += count
             continue
         if not source.startswith(args.rtl):
             continue
