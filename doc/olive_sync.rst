@@ -994,7 +994,12 @@ and user coverage, runs each on the same named seeds, merges the data with
 
 A run that fails writes no coverage data; ``make coverage`` then fails and names it. The phase
 errors are in clocks: SJWP = SJW x P, N the bit length. The last column names the tests whose runs
-hit the point in the measured run of this revision.
+hit the point in the measured run of this revision. In that run 15 of the 72 runs failed and left
+no data: ``tb_spi_slave``, ``tb_top_corners``, ``tb_top_diagnostics``, ``tb_top_integrity`` and
+``tb_top_random`` on all three seeds, whose SPI models still send CRC write frames without LEN
+(`CRC-protected frames`_). Over the 57 that passed, lines are at 99.0 % and branches at 98.5 %
+with two exclusions, and 72 of the 82 points are hit; the ten marked not hit were reached by none
+of those 57, so ``make coverage`` fails until those tests follow the new frame format.
 
 .. list-table::
    :header-rows: 1
@@ -1005,16 +1010,16 @@ hit the point in the measured run of this revision.
      - hit by
    * - ``c_late_below_sjw``
      - late edge with e = SJW x P - 1 clocks: full correction
-     - tb_sam, tb_timing, tb_top_error_traffic, tb_top_limited_resync
+     - tb_sam, tb_timing, tb_top_error_traffic, tb_top_limited_resync, tb_top_loop_delay, tb_top_rate_offset
    * - ``c_late_at_sjw``
      - late edge with e = SJW x P: the largest full correction
-     - tb_sam, tb_timing, tb_top_error_traffic, tb_top_limited_resync
+     - tb_sam, tb_timing, tb_top_error_traffic, tb_top_limited_resync, tb_top_loop_delay, tb_top_modes, tb_top_rate_offset, tb_top_worst_case
    * - ``c_late_above_sjw``
      - late edge with e = SJW x P + 1: PHASE_SEG1 lengthened by SJW x P only
-     - tb_sam, tb_timing, tb_top_limited_resync
+     - tb_sam, tb_timing, tb_top_limited_resync, tb_top_loop_delay, tb_top_rate_offset, tb_top_worst_case
    * - ``c_early_below_sjw``
      - early edge with -e = SJW x P - 1: full correction, next bit at the edge
-     - tb_sam, tb_timing
+     - tb_sam, tb_timing, tb_top_loop_delay
    * - ``c_early_at_sjw``
      - early edge with -e = SJW x P: the largest full correction
      - tb_sam, tb_timing
@@ -1023,34 +1028,34 @@ hit the point in the measured run of this revision.
      - tb_sam, tb_timing
    * - ``c_edge_in_phase_seg2``
      - eligible edge inside PHASE_SEG2 (early edge)
-     - tb_sam, tb_timing, tb_top_error_traffic, tb_top_gate_traffic, tb_top_glitch, tb_top_limited_resync
+     - tb_sam, tb_timing, tb_top_error_traffic, tb_top_gate_traffic, tb_top_glitch, tb_top_limited_resync, tb_top_loop_delay, tb_top_modes, tb_top_rate_offset, tb_top_sam, tb_top_worst_case
    * - ``c_edge_in_sample_clock``
      - eligible edge in the sample clock (a late edge; the sample moves)
      - tb_sam, tb_timing
    * - ``c_edge_in_sync_seg``
      - edge at position 1 .. P-1, corrected here, not in ISO 11898-1
-     - tb_sam, tb_timing, tb_top_error_traffic, tb_top_glitch, tb_top_limited_resync
+     - tb_sam, tb_timing, tb_top_error_traffic, tb_top_glitch, tb_top_limited_resync, tb_top_loop_delay, tb_top_modes, tb_top_rate_offset, tb_top_sam, tb_top_worst_case
    * - ``c_edge_at_bit_start``
      - edge at position 0: e = 0, no correction
-     - tb_sam, tb_timing, tb_top_error_traffic, tb_top_gate_traffic
+     - tb_sam, tb_timing, tb_top_error_traffic, tb_top_gate_traffic, tb_top_loop_delay, tb_top_modes, tb_top_rate_offset, tb_top_sam, tb_top_worst_case
    * - ``c_own_echo_ignored``
      - late edge while driving dominant: the transmitter rule
-     - tb_timing, tb_top_error_traffic, tb_top_gate_traffic, tb_top_limited_resync
+     - tb_timing, tb_top_error_traffic, tb_top_gate_traffic, tb_top_limited_resync, tb_top_loop_delay, tb_top_modes, tb_top_rate_offset, tb_top_sam, tb_top_worst_case
    * - ``c_hard_sync_before_sp``
      - hard sync before the sample point: the bit restarts
-     - tb_sam, tb_timing, tb_top_error_traffic, tb_top_gate_traffic, tb_top_glitch, tb_top_limited_resync
+     - tb_sam, tb_timing, tb_top_error_traffic, tb_top_gate_traffic, tb_top_glitch, tb_top_limited_resync, tb_top_loop_delay, tb_top_modes, tb_top_rate_offset, tb_top_sam, tb_top_sample_point, tb_top_worst_case
    * - ``c_hard_sync_after_sp``
      - hard sync after the sample point: the next bit starts at the edge
-     - tb_sam, tb_timing, tb_top_error_traffic, tb_top_glitch, tb_top_limited_resync
+     - tb_sam, tb_timing, tb_top_error_traffic, tb_top_glitch, tb_top_limited_resync, tb_top_modes, tb_top_rate_offset, tb_top_sample_point, tb_top_worst_case
    * - ``c_second_edge_ignored``
      - second edge in one sample-point interval: not eligible
-     - tb_sam, tb_timing
+     - tb_sam, tb_timing, tb_top_sam, tb_top_sample_point
    * - ``c_edge_after_dominant_sample``
      - edge after a dominant sample: not eligible
-     - tb_sam, tb_timing, tb_top_error_traffic
+     - tb_sam, tb_timing, tb_top_error_traffic, tb_top_sam
    * - ``c_limited_lengthen``
      - limited resync, ACT_LENGTHEN
-     - tb_sam, tb_timing, tb_top_error_traffic, tb_top_gate_traffic, tb_top_limited_resync
+     - tb_sam, tb_timing, tb_top_error_traffic, tb_top_gate_traffic, tb_top_limited_resync, tb_top_loop_delay, tb_top_rate_offset, tb_top_sam, tb_top_worst_case
    * - ``c_limited_shorten``
      - limited resync, ACT_SHORTEN
      - tb_sam, tb_timing
@@ -1059,67 +1064,67 @@ hit the point in the measured run of this revision.
      - tb_sam, tb_timing
    * - ``c_sam_discard_on_sync``
      - triple sampling: samples taken before a synchronization discarded
-     - tb_sam, tb_timing
+     - tb_sam, tb_timing, tb_top_rate_offset, tb_top_sam
    * - ``c_sam_outvoted``
      - triple sampling: the majority outvotes the sample-clock level
-     - tb_sam, tb_timing
+     - tb_sam, tb_timing, tb_top_sam, tb_top_sample_point
    * - ``c_sam_sample_missing``
      - triple sampling: a sample clock with an earlier sample missing (known limit)
      - tb_sam, tb_timing
    * - ``c_prescaler_one``
      - the shortest quantum, P = 1, in use
-     - tb_sam, tb_timing
+     - tb_sam, tb_timing, tb_top_sample_point
    * - ``c_glitch_filtered``
      - a pulse of at most P samples removed by the filter
-     - tb_rx_filter, tb_sam, tb_top_glitch
+     - tb_rx_filter, tb_sam, tb_top_glitch, tb_top_sample_point, tb_top_worst_case
    * - ``c_loopback_internal_edge``
      - LOOPBACK_INTERNAL: a receive edge from the transmit level
-     - tb_rx_filter
+     - tb_rx_filter, tb_top_modes
    * - ``c_hs_enabled_not_idle``
      - ten recessive samples, not eleven: hard sync enabled, bus not idle
-     - tb_bus_mon, tb_top_error_traffic, tb_top_gate_traffic, tb_top_glitch, tb_top_limited_resync
+     - tb_bus_mon, tb_top_error_traffic, tb_top_gate_traffic, tb_top_glitch, tb_top_limited_resync, tb_top_loop_delay, tb_top_modes, tb_top_rate_offset, tb_top_sam, tb_top_sample_point, tb_top_worst_case
    * - ``c_dominant_after_idle``
      - a dominant sample on an idle bus
-     - tb_bus_mon, tb_top_error_traffic, tb_top_gate_traffic, tb_top_glitch, tb_top_limited_resync
+     - tb_bus_mon, tb_top_error_traffic, tb_top_gate_traffic, tb_top_glitch, tb_top_limited_resync, tb_top_loop_delay, tb_top_modes, tb_top_rate_offset, tb_top_sam, tb_top_sample_point, tb_top_worst_case
    * - ``c_bus_dom_timeout``
      - bus dominant timeout raised
-     - tb_bus_mon
+     - tb_bus_mon, tb_top_modes
    * - ``c_bus_dom_exact_limit``
      - a dominant run of exactly DOM_TIMEOUT_CLKS: no timeout
      - tb_bus_mon
    * - ``c_bit_error``
      - bit error
-     - tb_top_error_traffic, tb_top_gate_traffic, tb_top_limited_resync
+     - tb_top_error_traffic, tb_top_gate_traffic, tb_top_limited_resync, tb_top_loop_delay, tb_top_modes, tb_top_rate_offset, tb_top_worst_case, tb_tx_ctrl
    * - ``c_tx_dom_timeout``
      - transmit dominant timeout: output released
-     - not hit: make coverage fails on it
+     - tb_top_modes, tb_tx_ctrl
    * - ``c_tx_dom_timeout_loopback``
      - transmit dominant timeout in LOOPBACK_INTERNAL
-     - not hit: make coverage fails on it
+     - tb_top_modes, tb_tx_ctrl
    * - ``c_tx_release_kept``
      - a dominant bit at a transmit point while released: release kept
-     - not hit: make coverage fails on it
+     - tb_top_modes, tb_tx_ctrl
    * - ``c_tx_release_ended``
      - a recessive bit at a transmit point while released: release ends
-     - not hit: make coverage fails on it
+     - tb_top_modes, tb_tx_ctrl
    * - ``c_listen_only_hold``
      - LISTEN_ONLY: a dominant bit offered, the output stays recessive
-     - not hit: make coverage fails on it
+     - tb_top_modes, tb_tx_ctrl
    * - ``c_fail_silent_hold``
      - fail-silent: a dominant bit offered, the output stays recessive
-     - not hit: make coverage fails on it
+     - tb_tx_ctrl
    * - ``c_loop_delay_record``
      - loop-delay record
-     - tb_top_error_traffic, tb_top_gate_traffic, tb_top_limited_resync
+     - tb_top_error_traffic, tb_top_gate_traffic, tb_top_limited_resync, tb_top_loop_delay, tb_top_modes, tb_top_rate_offset, tb_top_sam, tb_top_worst_case, tb_tx_ctrl
    * - ``c_loop_delay_late``
      - late echo: LOOP_DELAY_LATE
-     - not hit: make coverage fails on it
+     - tb_top_loop_delay, tb_tx_ctrl
    * - ``c_loop_edge_too_early``
      - an edge sooner than the receive latency: no record
-     - tb_top_error_traffic
+     - tb_top_error_traffic, tb_top_loop_delay, tb_top_worst_case, tb_tx_ctrl
    * - ``c_loop_window_closed``
      - no edge before the sample clock: window closed, no record
-     - tb_top_error_traffic
+     - tb_top_error_traffic, tb_top_loop_delay, tb_top_sam, tb_top_worst_case, tb_tx_ctrl
    * - ``c_spi_truncated``
      - SPI frame cut inside a byte: dropped
      - not hit: make coverage fails on it
@@ -1149,7 +1154,7 @@ hit the point in the measured run of this revision.
      - not hit: make coverage fails on it
    * - ``c_spi_frame_over_reset``
      - SCLK in a frame that began before reset ended: ignored
-     - not hit: make coverage fails on it
+     - tb_top_sample_point
    * - ``c_counter16_saturated``
      - a 16-bit counter at 0xFFFF with a new event: saturation
      - tb_regs
@@ -1158,7 +1163,7 @@ hit the point in the measured run of this revision.
      - tb_regs
    * - ``c_clear_counters``
      - CLEAR_COUNTERS
-     - tb_regs, tb_top_limited_resync
+     - tb_regs, tb_top_limited_resync, tb_top_loop_delay
    * - ``c_clear_with_event``
      - CLEAR_COUNTERS in the clock of a counted event: the clear wins
      - tb_regs
@@ -1173,13 +1178,13 @@ hit the point in the measured run of this revision.
      - tb_regs, tb_top_gate_traffic
    * - ``c_read_snapshot``
      - a read frame takes the counter snapshot
-     - tb_regs, tb_top_error_traffic, tb_top_gate_traffic, tb_top_limited_resync
+     - tb_regs, tb_top_error_traffic, tb_top_gate_traffic, tb_top_limited_resync, tb_top_loop_delay, tb_top_modes, tb_top_rate_offset, tb_top_sam, tb_top_sample_point, tb_top_worst_case
    * - ``c_config_write_mid_frame``
      - a shadow write while the bus is not idle
-     - tb_cfg, tb_cov_plausibility, tb_top_error_traffic, tb_top_gate_traffic
+     - tb_cfg, tb_cov_plausibility, tb_top_error_traffic, tb_top_gate_traffic, tb_top_modes, tb_top_sample_point
    * - ``c_config_committed``
      - an accepted commit
-     - tb_cfg, tb_cov_plausibility, tb_top_error_traffic, tb_top_gate_traffic
+     - tb_cfg, tb_cov_plausibility, tb_top_error_traffic, tb_top_gate_traffic, tb_top_modes, tb_top_rate_offset, tb_top_sam, tb_top_sample_point
    * - ``c_refused_sjw``
      - refused configuration: SJW larger than PHASE_SEG2
      - tb_cfg
@@ -1188,19 +1193,19 @@ hit the point in the measured run of this revision.
      - tb_cfg
    * - ``c_refused_mode``
      - refused configuration: an illegal mode code
-     - tb_cfg
+     - tb_cfg, tb_top_modes
    * - ``c_refused_parity``
      - refused configuration: shadow parity mismatch
      - tb_cfg
    * - ``c_write_while_preparing``
      - a shadow write while the derived values are prepared
-     - tb_cfg, tb_cov_plausibility, tb_top_error_traffic, tb_top_gate_traffic
+     - tb_cfg, tb_cov_plausibility, tb_top_error_traffic, tb_top_gate_traffic, tb_top_modes, tb_top_rate_offset, tb_top_sam, tb_top_sample_point
    * - ``c_commit_waits_ready``
      - an idle bit end with a pending set not yet ready
-     - tb_cfg
+     - tb_cfg, tb_top_modes, tb_top_sample_point
    * - ``c_commit_held_by_spi``
      - commit held off by an SPI frame in progress
-     - tb_cfg
+     - tb_cfg, tb_top_modes
    * - ``c_commit_held_by_filter``
      - commit held off by a transition under qualification
      - tb_cfg, tb_top_error_traffic
@@ -1215,34 +1220,34 @@ hit the point in the measured run of this revision.
      - tb_cfg
    * - ``c_commit_over_mismatch``
      - an accepted commit in the clock of a mismatch
-     - not hit: make coverage fails on it
+     - tb_cov_plausibility
    * - ``c_mode_normal``
      - a sample point in NORMAL
-     - tb_top_error_traffic, tb_top_gate_traffic, tb_top_glitch, tb_top_limited_resync
+     - tb_top_error_traffic, tb_top_gate_traffic, tb_top_glitch, tb_top_limited_resync, tb_top_loop_delay, tb_top_modes, tb_top_rate_offset, tb_top_sam, tb_top_sample_point, tb_top_worst_case
    * - ``c_mode_listen_only``
      - a sample point in LISTEN_ONLY
-     - not hit: make coverage fails on it
+     - tb_top_modes
    * - ``c_mode_loopback_internal``
      - a sample point in LOOPBACK_INTERNAL
-     - not hit: make coverage fails on it
+     - tb_top_modes
    * - ``c_mode_loopback_external``
      - a sample point in LOOPBACK_EXTERNAL
-     - tb_top_error_traffic
+     - tb_top_error_traffic, tb_top_modes
    * - ``c_sam_in_use``
      - a sample point with triple sampling on
-     - not hit: make coverage fails on it
+     - tb_top_rate_offset, tb_top_sam, tb_top_sample_point
    * - ``c_hard_sync_intermission``
      - hard sync in the third intermission bit
      - tb_top_error_traffic
    * - ``c_hard_sync_idle``
      - hard sync (start of frame) on an idle bus
-     - tb_top_error_traffic, tb_top_gate_traffic, tb_top_glitch, tb_top_limited_resync
+     - tb_top_error_traffic, tb_top_gate_traffic, tb_top_glitch, tb_top_limited_resync, tb_top_loop_delay, tb_top_modes, tb_top_rate_offset, tb_top_sam, tb_top_sample_point, tb_top_worst_case
    * - ``c_reset_mid_frame``
      - reset in operation inside a frame
-     - tb_top_error_traffic, tb_top_glitch, tb_top_limited_resync
+     - tb_top_error_traffic, tb_top_glitch, tb_top_limited_resync, tb_top_loop_delay, tb_top_rate_offset, tb_top_sample_point
    * - ``c_reset_while_transmitting``
      - reset in operation while driving dominant
-     - tb_top_error_traffic
+     - tb_top_error_traffic, tb_top_loop_delay, tb_top_rate_offset, tb_top_sample_point
    * - ``c_implausible_fault``
      - an upset that keeps parity but fails the plausibility check
      - tb_cov_plausibility

@@ -146,6 +146,8 @@ def main():
     arms = defaultdict(int)  # (file, line, column, kind) -> count, summed over instances
     line_hits = defaultdict(int)  # (file, line) -> count of the points covering it
     point_lines = defaultdict(set)  # (file, line, kind) -> lines, for exclusions
+    point_counts = defaultdict(int)  # (file, line, kind) -> count
+    line_points = defaultdict(set)  # (file, line) -> the points covering it
     cover_counts = defaultdict(int)
     for fields, count in read_points(args.merged, problems):
         source, kind, kind_type = fields["f"], fields["o"], fields["t"]
@@ -165,27 +167,27 @@ def main():
         key = (source, int(fields["l"]), kind)
         lines = span_lines(fields, problems)
         point_lines[key].update(lines)
+        point_counts[key] += count
         if kind in ARM_KINDS:
             arms[(source, int(fields["l"]), fields.get("n", ""), kind)] += count
         for line in lines:
             line_hits[(source, line)] += count
+            line_points[(source, line)].add(key)
 
     exclusions = read_exclusions(args.exclusions, problems)
-    excluded_lines = set()
     for (source, line, kind), reason in exclusions.items():
         key = (source, line, kind)
-        matched = [arm for arm in arms if arm[:2] == (source, line) and arm[3] == kind]
-        if key not in point_lines:
+        if key not in point_counts:
             fail(problems, f"exclusion {source}:{line}:{kind} matches no coverage point")
             continue
-        if any(arms[arm] for arm in matched) or any(line_hits[(source, number)]
-                                                    for number in point_lines[key]):
+        if point_counts[key]:
             fail(problems, f"exclusion {source}:{line}:{kind} is hit: not unreachable ({reason})")
-        for arm in matched:
+        for arm in [arm for arm in arms if arm[:2] == (source, line) and arm[3] == kind]:
             del arms[arm]
-        excluded_lines.update((source, number) for number in point_lines[key])
-    for number in excluded_lines:
-        line_hits.pop(number, None)
+        # A line leaves the count only when every point that covers it is excluded
+        for number in point_lines[key]:
+            if line_points[(source, number)] <= set(exclusions):
+                line_hits.pop((source, number), None)
 
     if not line_hits or not arms:
         fail(problems, f"{args.merged}: no RTL line or branch point under {args.rtl}")

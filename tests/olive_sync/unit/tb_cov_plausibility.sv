@@ -1,6 +1,7 @@
 // Unit test of the plausibility check of olive_sync_cfg: double bit flips, which parity cannot see,
 // in every active field and derived value, against the relations of the specification's table;
-// fail-silent entry, the fault event, recovery by an accepted commit and by reset in operation.
+// fail-silent entry, the fault event, recovery by an accepted commit (one over an upset in its own
+// clock) and by reset in operation.
 `timescale 1ns / 1ps
 module tb_cov_plausibility;
   import olive_sync_pkg::*;
@@ -225,7 +226,10 @@ module tb_cov_plausibility;
   endtask
 
   // Recovery: the host rewrites the default set and it commits at an idle bit end
-  task automatic commit_default_set();
+  // With upset_in_commit_clock, a single flip of the active prescaler lands in the commit clock
+  // itself: the commit replaces the faulty set and no CONFIG_FAULT is raised
+  task automatic commit_default_set(input bit upset_in_commit_clock = 1'b0);
+    timing_t fields;
     @(negedge clk);
     shadow_written = 1'b1;
     @(negedge clk);
@@ -233,10 +237,22 @@ module tb_cov_plausibility;
     repeat (READY_WAIT_CLOCKS) @(negedge clk);
     bit_end  = 1'b1;
     bus_idle = 1'b1;
+    if (upset_in_commit_clock) begin
+      fields = u_dut.active_r;
+      fields.prescaler ^= FIELD_W'(1);
+      force u_dut.active_r = fields;
+      #(CHECK_AFTER_NS);
+      check(config_fault, "a single flip is a fault now");
+      // Released before the edge: the flop keeps the flip until the commit loads it
+      #(HALF_PERIOD_NS - 2 * CHECK_AFTER_NS);
+      release u_dut.active_r;
+    end
     @(posedge clk);
     #(CHECK_AFTER_NS);
     check(commit, "the rewritten default set is committed");
     check(!fail_silent, "an accepted commit clears fail-silent");
+    check(!config_fault_set, "no CONFIG_FAULT event at an accepted commit");
+    check(!config_fault, "the committed set is intact");
     @(negedge clk);
     bit_end  = 1'b0;
     bus_idle = 1'b0;
@@ -281,6 +297,7 @@ module tb_cov_plausibility;
     // This one recovers by an accepted commit instead of reset
     commit_default_set();
     check(plausible_model(active, active_mode, derived), "the committed set is plausible");
+    commit_default_set(1'b1);
 
     // Random double flips on the fixed seed; each recovers by reset in operation
     repeat (RANDOM_FLIPS) begin
