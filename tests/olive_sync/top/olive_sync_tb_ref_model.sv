@@ -209,6 +209,8 @@ module olive_sync_tb_ref_model
   int unsigned busy_blocked_clocks;
   int unsigned snapshot_reads;
   int unsigned new_register_reads;
+  int unsigned model_hs_rises;
+  int unsigned model_idle_rises;
   string scenario;
 
   initial begin
@@ -257,6 +259,8 @@ module olive_sync_tb_ref_model
     busy_blocked_clocks = 0;
     snapshot_reads = 0;
     new_register_reads = 0;
+    model_hs_rises = 0;
+    model_idle_rises = 0;
     pin_bits = 0;
     scenario = "start";
   end
@@ -1170,6 +1174,8 @@ module olive_sync_tb_ref_model
       if (resync_r) model_resyncs++;
       if (limited_r) model_limited++;
 
+      if (hs_enable_nxt && !hs_enable_r) model_hs_rises++;
+      if (bus_idle_nxt && !bus_idle_r) model_idle_rises++;
       recessive_count_r = recessive_count_nxt;
       hs_enable_r = hs_enable_nxt;
       bus_idle_r = bus_idle_nxt;

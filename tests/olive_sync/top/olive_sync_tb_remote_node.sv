@@ -39,6 +39,8 @@ module olive_sync_tb_remote_node
   longint clock_count;
   bit period_change;
   bit reset_request;
+  // A paused node is off the bus: its clock stops and its TXD stays recessive
+  bit paused;
 
   // Bit position state
   int position;
@@ -71,6 +73,20 @@ module olive_sync_tb_remote_node
 
   task automatic reset_node();
     reset_request = 1'b1;
+  endtask
+
+  // Takes the node off the bus from its next clock on
+  task automatic pause_node();
+    paused = 1'b1;
+  endtask
+
+  // Puts the node back as after power-up: reset, nothing queued, no flag requested, a new random
+  // clock phase; it integrates on the bus again before it takes part
+  task automatic resume_node();
+    apply_reset();
+    engine.tx_queue.delete();
+    engine.request_armed = 1'b0;
+    paused = 1'b0;
   endtask
 
   // Error and overload traffic: an active error flag (overload = 0) or an overload flag replaces
@@ -178,6 +194,7 @@ module olive_sync_tb_remote_node
     set_timing(PRESCALER, PROP_SEG, PHASE_SEG1, PHASE_SEG2, SJW);
     ppm_offset = 0.0;
     period_change = 1'b0;
+    paused = 1'b0;
     clock_period = CLOCK_NS;
     hard_syncs = 0;
     resyncs = 0;
@@ -193,6 +210,14 @@ module olive_sync_tb_remote_node
       next_edge = clock_origin + real'(clock_count) * clock_period;
       if (next_edge > $realtime) #(next_edge - $realtime);
       clock_count++;
+      if (paused) begin
+        apply_reset();
+        wait (!paused);
+        clock_origin = $realtime +
+            CLOCK_NS * real'($urandom_range(PHASE_STEPS - 1, 0)) / PHASE_STEPS;
+        clock_count = 0;
+        continue;
+      end
       if (period_change) begin
         clock_period  = CLOCK_NS / (1.0 + ppm_offset * PPM);
         clock_origin  = $realtime;

@@ -1,10 +1,12 @@
 // Random regression of olive_sync_top on the seed, every clock and every SPI read checked against
 // the pin-only reference model: legal and illegal timing sets over the whole prescaler range,
 // operating modes, triple sampling, configuration lock, CRC-protected SPI frames, remote traffic
-// within +/-1 %, noise, the node sending through a loop delay, stuck levels, bad frames, resets.
+// within +/-1 %, error and overload flags of two remote CAN nodes, noise, the node sending through
+// a loop delay, stuck levels, bad frames, resets.
 `timescale 1ns / 1ps
 module tb_top_random;
   import olive_sync_pkg::*;
+  import olive_sync_tb_can_pkg::*;
 
   // Non-default parameters, so that the reset values come from the parameters
   localparam int RESET_PRESCALER = 4;
@@ -25,6 +27,30 @@ module tb_top_random;
   localparam int MAX_OFFSET_PPM = 10000;
   localparam int RESET_MIN_GAP_CLOCKS = 150_000;
   localparam int RESET_MAX_GAP_CLOCKS = 450_000;
+  // Error traffic: two remote CAN nodes at the timing in use, on bits of at most this many clocks
+  localparam int REMOTE_NODES = 2;
+  localparam int SENDER_NODE = 0;
+  localparam int WITNESS_NODE = 1;
+  localparam int ERROR_MAX_BIT_CLOCKS = 400;
+  localparam int ERROR_EPISODE_MAX_BITS = 600;
+  localparam int ERROR_NODES_IDLE_MAX_BITS = 40;
+  localparam int ERROR_FRAME_DLC_MAX = 2;
+  localparam int EOF_FLAG_BITS_MAX = EOF_BITS - 2;
+  localparam int ERROR_TAIL_BITS_MAX = 14;
+  localparam int NODE_LOOP_MIN_NS = 20;
+  localparam int NODE_LOOP_MAX_NS = 900;
+
+  // Where the flags of an error-traffic episode come
+  typedef enum int {
+    ERR_WITNESS_FLAG_IN_FRAME,
+    ERR_SENDER_FLAG_IN_FRAME,
+    ERR_FLAG_IN_NODE_FRAME,
+    ERR_FLAG_IN_EOF,
+    ERR_OVERLOAD,
+    ERR_ERROR_THEN_OVERLOAD,
+    ERR_FLAG_NEAR_CRC_END,
+    ERR_KINDS
+  } error_kind_e;
 
   // ---------------------------------------------------------------------------------------------
   // Clock, pins and bus
@@ -54,6 +80,12 @@ module tb_top_random;
   logic irq;
   logic [1:0] mode;
   int loop_delay_ns;
+  // Remote CAN nodes: on the bus only while connected, for an error-traffic episode
+  logic [REMOTE_NODES-1:0] node_txd;
+  logic nodes_connected;
+  logic nodes_line;
+  logic nodes_at_dut;
+  logic nodes_rxd;
 
   initial begin
     // rising edges at 12.5 ns + k x 25 ns, half a nanosecond away from every stimulus edge
@@ -63,7 +95,9 @@ module tb_top_random;
     forever #(HALF_CLK_NS * 1ns) clk = ~clk;
   end
 
-  assign can_rx = (remote_line & echo_line) ^ noise_flip;
+  assign nodes_line = nodes_connected ? &node_txd : RECESSIVE;
+  assign nodes_rxd = nodes_connected ? (remote_line & echo_line & nodes_line) : RECESSIVE;
+  assign can_rx = (remote_line & echo_line & nodes_at_dut) ^ noise_flip;
   initial echo_line = 1'b1;
   always @(can_tx) echo_line <= #((real'(loop_delay_ns) + 0.5) * 1ns) can_tx;
 
@@ -142,6 +176,30 @@ module tb_top_random;
 
   olive_sync_tb_noise u_noise (.o_flip(noise_flip));
 
+  olive_sync_tb_remote_node #(
+      .NAME("sender")
+  ) u_sender (
+      .i_rxd(nodes_rxd),
+      .o_txd(node_txd[SENDER_NODE])
+  );
+
+  olive_sync_tb_remote_node #(
+      .NAME("witness")
+  ) u_witness (
+      .i_rxd(nodes_rxd),
+      .o_txd(node_txd[WITNESS_NODE])
+  );
+
+  // The nodes' clocks run free, so their edges reach i_can_rx through the receive guard of the
+  // transceiver model: never within picoseconds of a DUT clock edge, where model and DUT would
+  // race
+  olive_sync_tb_transceiver u_nodes_xcvr (
+      .i_txd   (RECESSIVE),
+      .o_bus_tx(),
+      .i_bus_rx(nodes_line),
+      .o_rxd   (nodes_at_dut)
+  );
+
   // ---------------------------------------------------------------------------------------------
   // Cycle count and the node's bit source
   // ---------------------------------------------------------------------------------------------
@@ -149,6 +207,7 @@ module tb_top_random;
   bit node_bits[$];
   bit node_idle_bit;
   bit node_idle_enable;
+  bit node_abort_on_error;
   bit running;
 
   initial cycle = 0;
@@ -157,6 +216,8 @@ module tb_top_random;
   // The bit-stream layer presents its next bit in the clock after the sample point
   always @(negedge clk) begin
     if (sample_point) begin
+      // in error traffic the layer ends its frame at a bit error, as a CAN controller does
+      if (bit_error && node_abort_on_error) node_bits.delete();
       if (node_bits.size() > 0) begin
         tx_bit = node_bits.pop_front();
         tx_enable = 1'b1;
@@ -170,6 +231,10 @@ module tb_top_random;
   // Bit length in clocks of the timing in use, as the reference model holds it
   function automatic int active_bit_clocks();
     return u_model.bit_last_r + 1;
+  endfunction
+
+  function automatic op_mode_e active_mode_now();
+    return u_model.active_mode();
   endfunction
 
   function automatic int active_prescaler();
@@ -198,6 +263,21 @@ module tb_top_random;
   int unsigned episodes_stuck_bus;
   int unsigned episodes_stuck_node;
   int unsigned episodes_idle;
+  int unsigned episodes_error;
+  int unsigned episodes_error_deferred;
+  int unsigned error_kind_count[ERR_KINDS];
+  int unsigned error_frames;
+  int unsigned overload_frames;
+  int unsigned detected_error_flags;
+  int unsigned error_traffic_mismatches;
+  int unsigned error_hs_rises;
+  int unsigned error_idle_rises;
+  int unsigned error_commits;
+  int unsigned error_node_bit_errors;
+  int unsigned error_episodes_on_bus;
+  int unsigned hs_after_delimiter;
+  longint error_episode_clocks;
+  int unsigned idle_after_delimiter;
   int unsigned spi_ops;
   int unsigned spi_bad;
   int unsigned spi_timing_writes;
@@ -245,11 +325,201 @@ module tb_top_random;
     end
   endtask
 
+  // ---------------------------------------------------------------------------------------------
+  // Error and overload traffic: the two remote nodes join the bus at the timing in use, send short
+  // frames and raise a requested error or overload flag; the other node answers with its own,
+  // which superposes, and both end with the delimiter and intermission
+  // ---------------------------------------------------------------------------------------------
+  function automatic can_frame short_frame();
+    bit extended;
+    int id;
+    extended = (random_range(0, 3) == 0);
+    if (extended) id = int'($urandom_range(32'h1FFFFFFF, 0) & 32'h1FBFFFFF);
+    else id = random_range(0, ID_BASE_LEGAL_MAX);
+    return make_frame(
+        extended, id, 1'b0, random_range(0, ERROR_FRAME_DLC_MAX), {$urandom, $urandom}
+    );
+  endfunction
+
+  function automatic bit nodes_quiet();
+    return u_sender.engine.quiet() && u_witness.engine.quiet();
+  endfunction
+
+  function automatic bit nodes_idle();
+    return (u_sender.engine.state == ST_IDLE) && (u_witness.engine.state == ST_IDLE);
+  endfunction
+
+  task automatic wait_bits(input int bits);
+    repeat (bits * active_bit_clocks()) @(negedge clk);
+  endtask
+
+  task automatic error_traffic_episode();
+    error_kind_e kind;
+    can_frame frame;
+    bit unstuffed[$];
+    bit stuffed[$];
+    bit is_stuff[$];
+    int source_index[$];
+    int length;
+    int flag_after;
+    int waited;
+    int offset_ppm;
+    int loop_max_ns;
+    int unsigned errors_before;
+    int unsigned error_flags_before;
+    int unsigned overload_flags_before;
+    int unsigned detected_before;
+    int unsigned hs_rises_before;
+    int unsigned idle_rises_before;
+    int unsigned commits_before;
+    int unsigned bit_errors_before;
+    longint start_cycle;
+    // A CAN frame on the longest bits would take most of the run: a quiet stretch instead
+    if (active_bit_clocks() > ERROR_MAX_BIT_CLOCKS) begin
+      episodes_error_deferred++;
+      wait_bits(scaled_bits(8));
+      return;
+    end
+    episodes_error++;
+    start_cycle = cycle;
+    if (active_mode_now() != MODE_LOOPBACK_INTERNAL) error_episodes_on_bus++;
+    kind = error_kind_e'(random_range(0, int'(ERR_KINDS) - 1));
+    error_kind_count[kind]++;
+    errors_before = u_model.errors;
+    error_flags_before = u_sender.engine.error_flags_raised + u_witness.engine.error_flags_raised;
+    overload_flags_before = u_sender.engine.overload_flags_raised +
+        u_witness.engine.overload_flags_raised;
+    detected_before = u_sender.engine.error_count + u_witness.engine.error_count;
+    hs_rises_before = u_model.model_hs_rises;
+    idle_rises_before = u_model.model_idle_rises;
+    commits_before = u_model.model_commits;
+    bit_errors_before = u_model.model_bit_errors;
+    // Both nodes at the timing in use, on one oscillator offset within +/-1 %
+    offset_ppm = random_range(-MAX_OFFSET_PPM, MAX_OFFSET_PPM);
+    u_sender.set_timing(int'(u_model.active_r.prescaler), int'(u_model.active_r.prop_seg),
+                        int'(u_model.active_r.phase_seg1), int'(u_model.active_r.phase_seg2),
+                        int'(u_model.active_r.sjw));
+    u_witness.set_timing(int'(u_model.active_r.prescaler), int'(u_model.active_r.prop_seg),
+                         int'(u_model.active_r.phase_seg1), int'(u_model.active_r.phase_seg2),
+                         int'(u_model.active_r.sjw));
+    u_sender.set_ppm(real'(offset_ppm));
+    u_witness.set_ppm(real'(offset_ppm));
+    u_sender.resume_node();
+    u_witness.resume_node();
+    nodes_connected = 1'b1;
+    frame = short_frame();
+    frame.unstuffed_bits(unstuffed);
+    stuff_bits(unstuffed, stuffed, is_stuff, source_index);
+    length = stuffed.size();
+    // The six flag bits stay inside the stuffed bits of the frame
+    flag_after = random_range(1, length - ERROR_FLAG_BITS - 1);
+    case (kind)
+      ERR_WITNESS_FLAG_IN_FRAME: begin
+        u_witness.request_flag(ST_FRAME, flag_after, 1'b0);
+        u_sender.engine.queue_frame(frame);
+      end
+      ERR_SENDER_FLAG_IN_FRAME: begin
+        u_sender.request_flag(ST_FRAME, flag_after, 1'b0);
+        u_sender.engine.queue_frame(frame);
+      end
+      ERR_FLAG_IN_NODE_FRAME: begin
+        // The node sends the frame through its loop delay, within half of PROP_SEG
+        u_witness.request_flag(ST_FRAME, flag_after, 1'b0);
+        waited = 0;
+        while (!nodes_idle() && (waited < ERROR_NODES_IDLE_MAX_BITS)) begin
+          wait_bits(1);
+          waited++;
+        end
+        loop_max_ns = int'(u_model.active_r.prop_seg) * active_prescaler() * CLK_NS / 2;
+        if (loop_max_ns > NODE_LOOP_MAX_NS) loop_max_ns = NODE_LOOP_MAX_NS;
+        if (loop_max_ns < NODE_LOOP_MIN_NS) loop_max_ns = NODE_LOOP_MIN_NS;
+        loop_delay_ns = random_range(NODE_LOOP_MIN_NS, loop_max_ns);
+        node_abort_on_error = 1'b1;
+        foreach (stuffed[index]) node_bits.push_back(stuffed[index]);
+        // CRC delimiter; the acknowledge and the end of frame are the remote nodes' to give
+        node_bits.push_back(RECESSIVE);
+      end
+      ERR_FLAG_IN_EOF: begin
+        u_witness.request_flag(ST_EOF, random_range(0, EOF_FLAG_BITS_MAX), 1'b0);
+        u_sender.engine.queue_frame(frame);
+      end
+      ERR_OVERLOAD: begin
+        u_witness.request_flag(ST_INTERMISSION, random_range(0, 1), 1'b1);
+        u_sender.engine.queue_frame(frame);
+      end
+      ERR_ERROR_THEN_OVERLOAD: begin
+        u_sender.request_flag(ST_FRAME, flag_after, 1'b0);
+        u_witness.request_flag(ST_INTERMISSION, random_range(0, 1), 1'b1);
+        u_sender.engine.queue_frame(frame);
+      end
+      default: begin
+        // Near the end of the CRC field, where the flags meet the CRC delimiter; a second frame
+        // follows the retransmission
+        u_witness.request_flag(ST_FRAME, random_range(length - ERROR_FLAG_BITS, length - 2), 1'b0);
+        u_sender.engine.queue_frame(frame);
+        u_sender.engine.queue_frame(short_frame());
+      end
+    endcase
+    // Until every frame is through and both nodes are idle again, retransmissions included
+    waited = 0;
+    while (!(nodes_quiet() && (node_bits.size() == 0)) && (waited < ERROR_EPISODE_MAX_BITS)) begin
+      wait_bits(1);
+      waited++;
+    end
+    wait_bits(random_range(0, ERROR_TAIL_BITS_MAX));
+    u_sender.pause_node();
+    u_witness.pause_node();
+    nodes_connected = 1'b0;
+    node_abort_on_error = 1'b0;
+    error_frames += u_sender.engine.error_flags_raised + u_witness.engine.error_flags_raised -
+        error_flags_before;
+    overload_frames += u_sender.engine.overload_flags_raised +
+        u_witness.engine.overload_flags_raised - overload_flags_before;
+    detected_error_flags += u_sender.engine.error_count + u_witness.engine.error_count -
+        detected_before;
+    error_traffic_mismatches += u_model.errors - errors_before;
+    error_hs_rises += u_model.model_hs_rises - hs_rises_before;
+    error_idle_rises += u_model.model_idle_rises - idle_rises_before;
+    error_commits += u_model.model_commits - commits_before;
+    error_episode_clocks += cycle - start_cycle;
+    if (kind == ERR_FLAG_IN_NODE_FRAME) begin
+      error_node_bit_errors += u_model.model_bit_errors - bit_errors_before;
+    end
+  endtask
+
+  // Hard-sync enable and bus idle at the pins after an error or overload delimiter of the remote
+  // nodes (the model predicts both in every clock; this counts that the traffic reached them)
+  bit   delimiter_before_hs;
+  bit   delimiter_before_idle;
+  logic hs_enabled_prev;
+  logic bus_idle_prev;
+  always @(negedge clk) begin
+    if (nodes_connected && ((u_sender.engine.state == ST_ERROR_DELIM) ||
+                            (u_witness.engine.state == ST_ERROR_DELIM))) begin
+      delimiter_before_hs   = 1'b1;
+      delimiter_before_idle = 1'b1;
+    end
+    if (!rst_n) begin
+      delimiter_before_hs   = 1'b0;
+      delimiter_before_idle = 1'b0;
+    end
+    if ((hs_enabled === 1'b1) && (hs_enabled_prev === 1'b0) && delimiter_before_hs) begin
+      hs_after_delimiter++;
+      delimiter_before_hs = 1'b0;
+    end
+    if ((bus_idle === 1'b1) && (bus_idle_prev === 1'b0) && delimiter_before_idle) begin
+      idle_after_delimiter++;
+      delimiter_before_idle = 1'b0;
+    end
+    hs_enabled_prev = hs_enabled;
+    bus_idle_prev   = bus_idle;
+  end
+
   task automatic traffic_process();
     bit frame[$];
     int kind;
     while (running) begin
-      kind = random_range(0, 15);
+      kind = random_range(0, 16);
       remote_setup();
       noise_setup();
       @(negedge clk);
@@ -297,6 +567,8 @@ module tb_top_random;
         node_idle_bit = RECESSIVE;
         node_idle_enable = 1'b0;
         wait_node_done();
+      end else if (kind == 16) begin
+        error_traffic_episode();
       end else begin
         episodes_idle++;
         u_noise.stop_random();
@@ -690,6 +962,15 @@ module tb_top_random;
     $fatal(1, "tb_top_random: watchdog after %0d cycles", cycle);
   end
 
+  function automatic string error_kind_text();
+    string text;
+    text = "";
+    for (int index = 0; index < int'(ERR_KINDS); index++) begin
+      text = $sformatf("%s %s=%0d", text, error_kind_e'(index), error_kind_count[index]);
+    end
+    return text;
+  endfunction
+
   task automatic require_event(input string name, input int unsigned count, inout int errors);
     if (count == 0) begin
       errors++;
@@ -712,6 +993,25 @@ module tb_top_random;
     tx_enable = 1'b0;
     node_idle_bit = RECESSIVE;
     node_idle_enable = 1'b0;
+    node_abort_on_error = 1'b0;
+    nodes_connected = 1'b0;
+    episodes_error = 0;
+    episodes_error_deferred = 0;
+    foreach (error_kind_count[index]) error_kind_count[index] = 0;
+    error_frames = 0;
+    overload_frames = 0;
+    detected_error_flags = 0;
+    error_traffic_mismatches = 0;
+    error_hs_rises = 0;
+    error_idle_rises = 0;
+    error_commits = 0;
+    error_node_bit_errors = 0;
+    error_episodes_on_bus = 0;
+    hs_after_delimiter = 0;
+    error_episode_clocks = 0;
+    idle_after_delimiter = 0;
+    delimiter_before_hs = 1'b0;
+    delimiter_before_idle = 1'b0;
     episodes_remote = 0;
     episodes_node = 0;
     episodes_collision = 0;
@@ -733,6 +1033,13 @@ module tb_top_random;
     u_model.set_scenario("random regression");
     // Random initial state for a few clocks, then reset
     repeat (4) @(negedge clk);
+    // The remote nodes stay off the bus until an error-traffic episode; the errors they detect
+    // are traffic, not failures
+    u_sender.pause_node();
+    u_witness.pause_node();
+    u_sender.engine.report_errors  = 1'b0;
+    u_witness.engine.report_errors = 1'b0;
+    u_nodes_xcvr.set_rx_guard(CLK_NS, HALF_CLK_NS);
     repeat (6) @(negedge clk);
     rst_n = 1'b1;
     fork
@@ -792,6 +1099,17 @@ module tb_top_random;
              u_model.mode_commits[0], u_model.mode_commits[1], u_model.mode_commits[2],
              u_model.mode_commits[3], u_model.model_loop_records, "crc_errors=",
              u_model.model_crc_errors);
+    $display("ERROR TRAFFIC episodes=%0d received (not internal loopback)=%0d %s%0d by kind%s",
+             episodes_error, error_episodes_on_bus, "deferred on long bits=",
+             episodes_error_deferred, error_kind_text());
+    $display("ERROR TRAFFIC after a delimiter: hard-sync enables=%0d bus idles=%0d, clocks=%0d",
+             hs_after_delimiter, idle_after_delimiter, error_episode_clocks);
+    $display("ERROR TRAFFIC flags detected by the remote nodes=%0d %s%0d %s%0d %s%0d %s%0d",
+             detected_error_flags, "hard-sync enables=", error_hs_rises, "bus idles=",
+             error_idle_rises, "commits=", error_commits, "node bit errors=",
+             error_node_bit_errors);
+    $display("FIGURE tb_top_random error_frames=%0d overload_frames=%0d %s%0d target=0",
+             error_frames, overload_frames, "error_traffic_mismatches=", error_traffic_mismatches);
     require_event("commit", u_model.model_commits, errors);
     require_event("refused set", u_model.model_refusals, errors);
     require_event("dropped SPI frame", u_model.model_drops, errors);
@@ -818,6 +1136,13 @@ module tb_top_random;
     require_event("CLEAR_COUNTERS", u_model.model_clears, errors);
     require_event("snapshot read", u_model.snapshot_reads, errors);
     require_event("commit of a prescaler above 64", u_model.long_quantum_commits, errors);
+    require_event("error frame of a remote node", error_frames, errors);
+    require_event("overload frame of a remote node", overload_frames, errors);
+    require_event("hard-sync enable in error traffic", error_hs_rises, errors);
+    require_event("bus idle in error traffic", error_idle_rises, errors);
+    require_event("error-traffic episode received on the bus", error_episodes_on_bus, errors);
+    require_event("hard-sync enable after a delimiter", hs_after_delimiter, errors);
+    require_event("bus idle after a delimiter", idle_after_delimiter, errors);
     cases = u_model.pin_checks + u_model.read_checks;
     $display("RESULT tb_top_random cases=%0d errors=%0d", cases, errors);
     if (errors == 0) $finish;
