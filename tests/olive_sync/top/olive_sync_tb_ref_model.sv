@@ -54,6 +54,10 @@ module olive_sync_tb_ref_model
   localparam int AGE_MAX = 1 << 20;
   localparam int WR_BYTES = SPI_MAX_BYTES_LIMIT;
   localparam int MODES = 4;
+  // CRC-8 of the SPI frames as the specification gives it: x^8 + x^2 + x + 1, initial value 0xFF,
+  // MSB first, no reflection, no final XOR
+  localparam logic [BYTE_BITS-1:0] CRC8_POLY = 8'h07;
+  localparam logic [BYTE_BITS-1:0] CRC8_INIT = 8'hFF;
 
   // ---------------------------------------------------------------------------------------------
   // Model state: the value of each flop during the current clock
@@ -415,6 +419,23 @@ module olive_sync_tb_ref_model
         ((addr >= ADDR_SHADOW_PRESCALER) && (addr <= ADDR_SHADOW_SAM));
   endfunction
 
+  function automatic logic [BYTE_BITS-1:0] crc8_bit(input logic [BYTE_BITS-1:0] crc,
+                                                    input logic data_bit);
+    logic feedback;
+    feedback = crc[BYTE_BITS-1] ^ data_bit;
+    return {crc[BYTE_BITS-2:0], 1'b0} ^ (feedback ? CRC8_POLY : 8'h00);
+  endfunction
+
+  function automatic logic [BYTE_BITS-1:0] crc8_byte(input logic [BYTE_BITS-1:0] crc,
+                                                     input logic [BYTE_BITS-1:0] value);
+    logic [BYTE_BITS-1:0] result;
+    result = crc;
+    for (int bit_index = BYTE_BITS - 1; bit_index >= 0; bit_index--) begin
+      result = crc8_bit(result, value[bit_index]);
+    end
+    return result;
+  endfunction
+
   function automatic int saturate_inc(input int value, input int limit);
     return (value >= limit) ? limit : value + 1;
   endfunction
@@ -534,7 +555,7 @@ module olive_sync_tb_ref_model
     armed_r = 1'b0;
     in_frame_r = 1'b0;
     frame_crc_r = 1'b0;
-    crc_r = SPI_CRC_INIT;
+    crc_r = CRC8_INIT;
     frame_bits_r = 0;
     shift_r = '0;
     command_r = '0;
@@ -629,9 +650,9 @@ module olive_sync_tb_ref_model
     end
     if (with_crc) begin
       logic [7:0] expected_crc;
-      expected_crc = spi_crc_byte(SPI_CRC_INIT, command_r);
+      expected_crc = crc8_byte(CRC8_INIT, command_r);
       for (int index = 1; index <= data_bytes; index++) begin
-        expected_crc = spi_crc_byte(expected_crc, pin_bytes[index]);
+        expected_crc = crc8_byte(expected_crc, pin_bytes[index]);
       end
       read_checks++;
       model_crc_reads++;
@@ -896,12 +917,12 @@ module olive_sync_tb_ref_model
         frame_bits_nxt = 0;
         // the frame format is taken at the frame start
         frame_crc_nxt = crc_en_r;
-        crc_nxt = SPI_CRC_INIT;
+        crc_nxt = CRC8_INIT;
       end
       if (in_frame_r && !cs_sync && sclk_rise) begin
         frame_bits_nxt = frame_bits_r + 1;
         shift_nxt = {shift_r[BYTE_BITS-2:0], mosi_sync};
-        crc_nxt = spi_crc_bit(crc_r, mosi_sync);
+        crc_nxt = crc8_bit(crc_r, mosi_sync);
         if ((frame_bits_nxt % BYTE_BITS) == 0) begin
           received   = shift_nxt;
           byte_index = frame_bits_nxt / BYTE_BITS - 1;
@@ -933,9 +954,12 @@ module olive_sync_tb_ref_model
         end else if (!frame_crc_r) begin
           frame_ok = (frame_bytes - 1 <= SPI_MAX_BYTES);
         end else if (command_r[CMD_WRITE_BIT]) begin
+          // CMD, LEN, LEN data bytes, CRC: a residue other than 0 is a CRC error; with 0 the
+          // frame still needs LEN in range and exactly LEN + 2 bytes after CMD
           if (crc_r != 8'h00) frame_crc_error = 1'b1;
-          data_count = frame_bytes - 2;
-          frame_ok   = (crc_r == 8'h00) && (data_count >= 1) && (data_count <= SPI_MAX_BYTES);
+          data_count = read_len;
+          frame_ok = (crc_r == 8'h00) && (data_count >= 1) && (data_count <= SPI_MAX_BYTES) &&
+              (frame_bytes - 1 == data_count + 2);
         end else begin
           frame_ok = (read_len >= 1) && (read_len <= SPI_MAX_BYTES) &&
               (frame_bytes - 1 == read_len + 1);
@@ -952,9 +976,15 @@ module olive_sync_tb_ref_model
           wr_apply_nxt  = 1'b1;
           model_writes++;
           if (frame_crc_r) model_crc_writes++;
-          wr_addr_r  = command_r[ADDR_W-1:0];
-          wr_count_r = frame_crc_r ? frame_bytes - 2 : frame_bytes - 1;
-          for (int index = 0; index < WR_BYTES; index++) wr_data_r[index] = staged_r[index];
+          wr_addr_r = command_r[ADDR_W-1:0];
+          if (frame_crc_r) begin
+            // the data bytes follow LEN
+            wr_count_r = read_len;
+            for (int index = 0; index < WR_BYTES; index++) wr_data_r[index] = staged_r[index+1];
+          end else begin
+            wr_count_r = frame_bytes - 1;
+            for (int index = 0; index < WR_BYTES; index++) wr_data_r[index] = staged_r[index];
+          end
         end else begin
           model_reads++;
           check_read_frame(frame_crc_r ? read_len : frame_bytes - 1, frame_crc_r);

@@ -39,6 +39,8 @@ module tb_top_random;
   localparam int ERROR_TAIL_BITS_MAX = 14;
   localparam int NODE_LOOP_MIN_NS = 20;
   localparam int NODE_LOOP_MAX_NS = 900;
+  // Initial value of the SPI frames' CRC-8 in the specification
+  localparam logic [7:0] HOST_CRC_INIT = 8'hFF;
 
   // Where the flags of an error-traffic episode come
   typedef enum int {
@@ -286,6 +288,8 @@ module tb_top_random;
   int unsigned spi_crc_frames;
   int unsigned spi_crc_bad;
   int unsigned spi_crc_toggles;
+  int unsigned spi_crc_crafted;
+  int unsigned spi_crc_without_len;
   int unsigned spi_lock_attempts;
   int unsigned spi_clears;
   int unsigned spi_new_reads;
@@ -634,12 +638,12 @@ module tb_top_random;
     return {8'(sjw), 8'(ps2), 8'(ps1), 8'(prop), 8'(prescaler)};
   endfunction
 
-  // Host operations in the frame format in force (CONTROL.SPI_CRC_EN as the model holds it), and
-  // CRC-protected frames built here from the specification's CRC-8
+  // Host operations in the frame format in force (CONTROL.SPI_CRC_EN as the model holds it);
+  // CRC-protected frames from the SPI master model and its CRC-8, bad ones built here with it
   function automatic logic [7:0] crc_over(input logic [7:0] frame_bytes[$]);
     logic [7:0] crc;
-    crc = SPI_CRC_INIT;
-    foreach (frame_bytes[index]) crc = spi_crc_byte(crc, frame_bytes[index]);
+    crc = HOST_CRC_INIT;
+    foreach (frame_bytes[index]) crc = u_spi.crc8_byte(crc, frame_bytes[index]);
     return crc;
   endfunction
 
@@ -654,18 +658,38 @@ module tb_top_random;
     u_spi.frame_bits(bits, num_bits, miso_bits);
   endtask
 
-  // CRC write frame; flip_bit >= 0 inverts one frame bit, sent_bytes >= 0 cuts the frame short
+  // CRC write frame CMD, LEN, data, CRC; flip_bit >= 0 inverts one frame bit, sent_bytes >= 0
+  // cuts the frame short
   task automatic crc_write(input logic [6:0] addr, input int count, input logic [63:0] data,
                            input int flip_bit, input int sent_bytes);
+    spi_crc_frames++;
+    u_spi.write_frame_crc(addr, count, data, flip_bit, sent_bytes);
+  endtask
+
+  // A write frame with a residue of 0 that must not be applied: CMD, the given LEN, data_bytes
+  // data bytes, then the CRC of all of them
+  task automatic crc_write_crafted(input logic [6:0] addr, input logic [7:0] len_field,
+                                   input int data_bytes, input logic [63:0] data);
+    logic [7:0] frame_bytes[$];
+    frame_bytes.push_back({1'b1, addr});
+    frame_bytes.push_back(len_field);
+    for (int index = 0; index < data_bytes; index++) frame_bytes.push_back(data[8*index+:8]);
+    frame_bytes.push_back(crc_over(frame_bytes));
+    spi_crc_frames++;
+    spi_crc_crafted++;
+    send_bytes(frame_bytes, 8 * frame_bytes.size());
+  endtask
+
+  // A write frame of the format without LEN, CMD, data, CRC over CMD and data: in the format with
+  // LEN its first data byte is taken as LEN
+  task automatic crc_write_without_len(input logic [6:0] addr, input int count,
+                                       input logic [63:0] data);
     logic [7:0] frame_bytes[$];
     frame_bytes.push_back({1'b1, addr});
     for (int index = 0; index < count; index++) frame_bytes.push_back(data[8*index+:8]);
     frame_bytes.push_back(crc_over(frame_bytes));
-    if ((flip_bit >= 0) && (flip_bit < 8 * frame_bytes.size())) begin
-      frame_bytes[flip_bit/8][7-(flip_bit%8)] = !frame_bytes[flip_bit/8][7-(flip_bit%8)];
-    end
     spi_crc_frames++;
-    send_bytes(frame_bytes, 8 * ((sent_bytes >= 0) ? sent_bytes : frame_bytes.size()));
+    send_bytes(frame_bytes, 8 * frame_bytes.size());
   endtask
 
   // CRC read frame: CMD, LEN, then don't-care bytes; the model checks data and CRC at MISO
@@ -856,16 +880,36 @@ module tb_top_random;
           host_write(ADDR_CONTROL, 1, 64'(control_byte(1'b0, 1'b0, !u_model.crc_en_r)));
         end
         28, 29: begin
-          // a corrupted or cut CRC write: one flipped bit, or cut at a byte boundary
+          // a corrupted or cut CRC write: one flipped bit, cut at a byte boundary, cut with its
+          // own CRC after the cut, a LEN that does not match or is out of range, the format
+          // without LEN
           spi_crc_bad++;
           count = random_range(1, SPI_MAX);
           data  = {$urandom, $urandom};
           first = random_range(0, 127);
-          if (random_range(0, 2) != 0) begin
-            crc_write(7'(first), count, data, random_range(0, 8 * (count + 2) - 1), -1);
-          end else begin
-            crc_write(7'(first), count, data, -1, random_range(1, count + 1));
-          end
+          case (random_range(
+              0, 7
+          ))
+            0, 1, 2: crc_write(7'(first), count, data, random_range(0, 8 * (count + 3) - 1), -1);
+            3: crc_write(7'(first), count, data, -1, random_range(1, count + 2));
+            4: crc_write_crafted(7'(first), 8'(count), random_range(0, count - 1), data);
+            5: begin
+              case (random_range(
+                  0, 2
+              ))
+                0: crc_write_crafted(7'(first), 8'h00, random_range(0, 1), data);
+                1: crc_write_crafted(7'(first), 8'(SPI_MAX + 1), SPI_MAX + 1, data);
+                default: crc_write_crafted(7'(first), 8'(count), count + random_range(1, 2), data);
+              endcase
+            end
+            default: begin
+              // mostly a LEN mismatch; applied when the first data byte is the byte count less
+              // one
+              if (random_range(0, 1) == 0) data[7:0] = 8'(count - 1);
+              spi_crc_without_len++;
+              crc_write_without_len(7'(first), count, data);
+            end
+          endcase
         end
         30: begin
           // the other frame format than the one in force
@@ -1026,6 +1070,8 @@ module tb_top_random;
     spi_crc_frames = 0;
     spi_crc_bad = 0;
     spi_crc_toggles = 0;
+    spi_crc_crafted = 0;
+    spi_crc_without_len = 0;
     spi_lock_attempts = 0;
     spi_clears = 0;
     spi_new_reads = 0;
@@ -1077,6 +1123,8 @@ module tb_top_random;
              spi_lock_attempts);
     $display("SPI clearing writes=%0d reads of the new registers=%0d long-quantum sets=%0d",
              spi_clears, spi_new_reads, spi_long_quantum);
+    $display("SPI CRC writes with a residue of 0 and a LEN that must drop them=%0d %s%0d",
+             spi_crc_crafted, "in the format without LEN=", spi_crc_without_len);
     $display("MODEL commits by mode NORMAL=%0d LISTEN_ONLY=%0d LOOPBACK_INTERNAL=%0d %s%0d",
              u_model.mode_commits[0], u_model.mode_commits[1], u_model.mode_commits[2],
              "LOOPBACK_EXTERNAL=", u_model.mode_commits[3]);
