@@ -313,7 +313,8 @@ module olive_sync_tb_ref_model
     return status;
   endfunction
 
-  // No parity fault can arise without injection, so FAIL_SILENT reads 0
+  // Every accepted set passes parity and plausibility, and nothing is injected here: FAIL_SILENT
+  // reads 0 and the timing never falls back to the default set
   function automatic logic [BYTE_BITS-1:0] status2_value();
     logic [BYTE_BITS-1:0] status;
     status = '0;
