@@ -7,7 +7,6 @@ module tb_top_corners;
   import olive_sync_pkg::*;
 
   localparam int CLK_NS = 25;
-  localparam real HALF_CLK_NS = 12.5;
   localparam int DOM_TIMEOUT = 1000;
   localparam int SPI_MAX = DEFAULT_SPI_MAX_BYTES;
   localparam longint WATCHDOG_CYCLES = 4_000_000;
@@ -33,64 +32,33 @@ module tb_top_corners;
   logic echo_line;
   logic noise_flip;
   logic can_rx;
-  logic spi_sclk;
-  logic spi_cs_n;
-  logic spi_mosi;
-  logic spi_miso;
-  logic spi_miso_oe;
   logic tx_bit;
   logic tx_enable;
-  logic can_tx;
-  logic tx_point;
-  logic sample_point;
-  logic sampled_bit;
-  logic bit_error;
-  logic hard_sync;
-  logic resync;
-  logic bus_idle;
-  logic hs_enabled;
-  logic irq;
-  logic [1:0] mode;
-  int loop_delay_ns;
-
-  initial begin
-    // rising edges at 12.5 ns + k x 25 ns, half a nanosecond away from every stimulus edge
-    clk = 1'b0;
-    #(HALF_CLK_NS * 1ns);
-    clk = 1'b1;
-    forever #(HALF_CLK_NS * 1ns) clk = ~clk;
-  end
+  int   loop_delay_ns;
 
   // Wired-AND of the remote node and this node's transmitter seen through the loop delay; noise
   // inverts the line while a pulse is on
   assign can_rx = (remote_line & echo_line) ^ noise_flip;
   initial echo_line = 1'b1;
-  always @(can_tx) echo_line <= #((real'(loop_delay_ns) + 0.5) * 1ns) can_tx;
+  always @(u_harness.can_tx) echo_line <= #((real'(loop_delay_ns) + 0.5) * 1ns) u_harness.can_tx;
 
-  olive_sync_top #(
+  // Rising clock edges at 12.5 ns + k x 25 ns, half a nanosecond away from every stimulus
+  // edge; the harness's bus is unused here
+  olive_sync_tb_harness #(
+      .NAME            ("tb_top_corners"),
+      .WATCHDOG_CLOCKS (WATCHDOG_CYCLES),
+      .REMOTES         (1),
       .DOM_TIMEOUT_CLKS(DOM_TIMEOUT)
-  ) u_dut (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_can_rx      (can_rx),
-      .o_can_tx      (can_tx),
-      .i_spi_sclk    (spi_sclk),
-      .i_spi_cs_n    (spi_cs_n),
-      .i_spi_mosi    (spi_mosi),
-      .o_spi_miso    (spi_miso),
-      .o_spi_miso_oe (spi_miso_oe),
-      .i_tx_bit      (tx_bit),
-      .i_tx_enable   (tx_enable),
-      .o_tx_point    (tx_point),
-      .o_sample_point(sample_point),
-      .o_sampled_bit (sampled_bit),
-      .o_bit_error   (bit_error),
-      .o_hard_sync   (hard_sync),
-      .o_resync      (resync),
-      .o_bus_idle    (bus_idle),
-      .o_hs_enabled  (hs_enabled),
-      .o_irq         (irq),
-      .o_mode        (mode)
+  ) u_harness (
+      .o_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_can_rx    (can_rx),
+      .i_tx_bit    (tx_bit),
+      .i_tx_enable (tx_enable),
+      .o_xcvr_rxd  (),
+      .i_remote_txd(1'b1),
+      .o_remote_rxd(),
+      .o_bus_line  ()
   );
 
   olive_sync_tb_ref_model #(
@@ -99,31 +67,24 @@ module tb_top_corners;
       .i_clk             (clk),
       .i_rst_n           (rst_n),
       .i_can_rx          (can_rx),
-      .i_spi_sclk        (spi_sclk),
-      .i_spi_cs_n        (spi_cs_n),
-      .i_spi_mosi        (spi_mosi),
+      .i_spi_sclk        (u_harness.spi_sclk),
+      .i_spi_cs_n        (u_harness.spi_cs_n),
+      .i_spi_mosi        (u_harness.spi_mosi),
       .i_tx_bit          (tx_bit),
       .i_tx_enable       (tx_enable),
-      .i_dut_can_tx      (can_tx),
-      .i_dut_spi_miso    (spi_miso),
-      .i_dut_spi_miso_oe (spi_miso_oe),
-      .i_dut_tx_point    (tx_point),
-      .i_dut_sample_point(sample_point),
-      .i_dut_sampled_bit (sampled_bit),
-      .i_dut_bit_error   (bit_error),
-      .i_dut_hard_sync   (hard_sync),
-      .i_dut_resync      (resync),
-      .i_dut_bus_idle    (bus_idle),
-      .i_dut_hs_enabled  (hs_enabled),
-      .i_dut_irq         (irq),
-      .i_dut_mode        (mode)
-  );
-
-  olive_sync_tb_spi_master u_spi (
-      .o_sclk(spi_sclk),
-      .o_cs_n(spi_cs_n),
-      .o_mosi(spi_mosi),
-      .i_miso(spi_miso)
+      .i_dut_can_tx      (u_harness.can_tx),
+      .i_dut_spi_miso    (u_harness.spi_miso),
+      .i_dut_spi_miso_oe (u_harness.spi_miso_oe),
+      .i_dut_tx_point    (u_harness.tx_point),
+      .i_dut_sample_point(u_harness.sample_point),
+      .i_dut_sampled_bit (u_harness.sampled_bit),
+      .i_dut_bit_error   (u_harness.bit_error),
+      .i_dut_hard_sync   (u_harness.hard_sync),
+      .i_dut_resync      (u_harness.resync),
+      .i_dut_bus_idle    (u_harness.bus_idle),
+      .i_dut_hs_enabled  (u_harness.hs_enabled),
+      .i_dut_irq         (u_harness.irq),
+      .i_dut_mode        (u_harness.mode)
   );
 
   olive_sync_tb_bit_driver u_remote (.o_line(remote_line));
@@ -165,30 +126,30 @@ module tb_top_corners;
   always @(posedge clk) cycle++;
 
   always @(negedge clk) begin
-    if (sample_point) begin
+    if (u_harness.sample_point) begin
       sp_cycles.push_back(cycle);
-      sp_values.push_back(sampled_bit);
-      sp_hs.push_back(hs_enabled);
-      sp_idle.push_back(bus_idle);
+      sp_values.push_back(u_harness.sampled_bit);
+      sp_hs.push_back(u_harness.hs_enabled);
+      sp_idle.push_back(u_harness.bus_idle);
     end
-    if (tx_point) tx_cycles.push_back(cycle);
-    if (hard_sync) hs_cycles.push_back(cycle);
-    if (resync) rs_cycles.push_back(cycle);
-    if (bit_error) be_cycles.push_back(cycle);
-    if (bus_idle && !bus_idle_last) idle_rise_cycles.push_back(cycle);
-    if (irq && !irq_last) irq_rise_cycles.push_back(cycle);
-    if (!can_tx && can_tx_last) tx_fall_cycles.push_back(cycle);
-    if (can_tx == DOMINANT) can_tx_dominant_clocks++;
-    if (rst_n && (mode !== mode_last)) begin
+    if (u_harness.tx_point) tx_cycles.push_back(cycle);
+    if (u_harness.hard_sync) hs_cycles.push_back(cycle);
+    if (u_harness.resync) rs_cycles.push_back(cycle);
+    if (u_harness.bit_error) be_cycles.push_back(cycle);
+    if (u_harness.bus_idle && !bus_idle_last) idle_rise_cycles.push_back(cycle);
+    if (u_harness.irq && !irq_last) irq_rise_cycles.push_back(cycle);
+    if (!u_harness.can_tx && can_tx_last) tx_fall_cycles.push_back(cycle);
+    if (u_harness.can_tx == DOMINANT) can_tx_dominant_clocks++;
+    if (rst_n && (u_harness.mode !== mode_last)) begin
       mode_cycles.push_back(cycle);
-      mode_values.push_back(mode);
+      mode_values.push_back(u_harness.mode);
     end
-    mode_last = mode;
-    bus_idle_last = bus_idle;
-    irq_last = irq;
-    can_tx_last = can_tx;
+    mode_last = u_harness.mode;
+    bus_idle_last = u_harness.bus_idle;
+    irq_last = u_harness.irq;
+    can_tx_last = u_harness.can_tx;
     // The bit-stream layer presents its next bit in the clock after the sample point
-    if (sample_point) begin
+    if (u_harness.sample_point) begin
       if (node_bits.size() > 0) begin
         tx_bit = node_bits.pop_front();
         tx_enable = 1'b1;
@@ -293,38 +254,10 @@ module tb_top_corners;
     repeat (clocks) @(negedge clk);
   endtask
 
-  task automatic spi_write(input logic [6:0] addr, input int num_bytes, input logic [63:0] data);
-    @(negedge clk);
-    u_spi.write_regs(addr, num_bytes, data);
-  endtask
-
-  task automatic spi_read(input logic [6:0] addr, input int num_bytes, output logic [63:0] data);
-    @(negedge clk);
-    u_spi.read_regs(addr, num_bytes, data);
-  endtask
-
-  task automatic spi_frame(input logic [127:0] bits, input int num_bits);
-    logic [127:0] miso_bits;
-    @(negedge clk);
-    u_spi.frame_bits(bits, num_bits, miso_bits);
-  endtask
-
-  task automatic read_reg(input logic [6:0] addr, output logic [7:0] value);
-    logic [63:0] data;
-    spi_read(addr, 1, data);
-    value = data[7:0];
-  endtask
-
-  task automatic read_reg16(input logic [6:0] addr, output logic [15:0] value);
-    logic [63:0] data;
-    spi_read(addr, 2, data);
-    value = data[15:0];
-  endtask
-
   task automatic expect_reg(input logic [6:0] addr, input logic [7:0] expected,
                             input logic [7:0] mask, input string what);
     logic [7:0] value;
-    read_reg(addr, value);
+    u_harness.read_reg(addr, value);
     check((value & mask) == (expected & mask), $sformatf(
           "%s: register 0x%02h expected 0x%02h (mask 0x%02h) got 0x%02h",
           what,
@@ -337,12 +270,12 @@ module tb_top_corners;
 
   task automatic write_shadow(input int prescaler, input int prop, input int ps1, input int ps2,
                               input int sjw);
-    spi_write(ADDR_SHADOW_PRESCALER, 5, {24'h0, 8'(sjw), 8'(ps2), 8'(ps1), 8'(prop), 8'(prescaler)
-              });
+    u_harness.spi_write(ADDR_SHADOW_PRESCALER, 5, {
+                        24'h0, 8'(sjw), 8'(ps2), 8'(ps1), 8'(prop), 8'(prescaler)});
   endtask
 
   task automatic clear_flags();
-    spi_write(ADDR_FLAGS, 1, {56'h0, ALL_FLAGS});
+    u_harness.spi_write(ADDR_FLAGS, 1, {56'h0, ALL_FLAGS});
   endtask
 
   // Polls STATUS until the shadow set is no longer pending
@@ -350,7 +283,7 @@ module tb_top_corners;
     logic [7:0] status;
     done = 1'b0;
     for (int poll = 0; poll < POLL_LIMIT; poll++) begin
-      read_reg(ADDR_STATUS, status);
+      u_harness.read_reg(ADDR_STATUS, status);
       if ((status & BIT_PENDING) == 0) begin
         done = 1'b1;
         break;
@@ -362,7 +295,7 @@ module tb_top_corners;
   task automatic wait_bus_idle();
     int waited;
     waited = 0;
-    while (!bus_idle && (waited < 200000)) begin
+    while (!u_harness.bus_idle && (waited < 200000)) begin
       @(negedge clk);
       waited++;
     end
@@ -377,7 +310,7 @@ module tb_top_corners;
     write_shadow(prescaler, prop, ps1, ps2, sjw);
     wait_not_pending(done);
     check(done, "configuration commits at an idle bus");
-    spi_read(ADDR_ACTIVE_PRESCALER, 5, data);
+    u_harness.spi_read(ADDR_ACTIVE_PRESCALER, 5, data);
     check(data[39:0] == {8'(sjw), 8'(ps2), 8'(ps1), 8'(prop), 8'(prescaler)}, $sformatf(
           "active set after commit: 0x%010h", data[39:0]));
     set_current_timing(prescaler, prop, ps1, ps2, sjw);
@@ -417,29 +350,29 @@ module tb_top_corners;
     begin_scenario("random initial state, reset values, every output known");
     check(!$isunknown(
           {
-            can_tx,
-            tx_point,
-            sample_point,
-            sampled_bit,
-            bit_error,
-            hard_sync,
-            resync,
-            bus_idle,
-            hs_enabled,
-            irq,
-            spi_miso,
-            spi_miso_oe
+            u_harness.can_tx,
+            u_harness.tx_point,
+            u_harness.sample_point,
+            u_harness.sampled_bit,
+            u_harness.bit_error,
+            u_harness.hard_sync,
+            u_harness.resync,
+            u_harness.bus_idle,
+            u_harness.hs_enabled,
+            u_harness.irq,
+            u_harness.spi_miso,
+            u_harness.spi_miso_oe
           }
           ), "outputs known after reset");
     check(
-        can_tx && sampled_bit && !bit_error && !hard_sync && !resync && !bus_idle &&
-          !hs_enabled && !irq && !spi_miso && !spi_miso_oe,
+        u_harness.can_tx && u_harness.sampled_bit && !u_harness.bit_error && !u_harness.hard_sync && !u_harness.resync && !u_harness.bus_idle &&
+          !u_harness.hs_enabled && !u_harness.irq && !u_harness.spi_miso && !u_harness.spi_miso_oe,
         "output levels after reset");
-    read_reg(ADDR_STATUS, value);
+    u_harness.read_reg(ADDR_STATUS, value);
     check((value & STATUS_FIXED_MASK) == STATUS_RESET_VALUE, $sformatf(
           "STATUS after reset 0x%02h", value));
     for (int base = 0; base < 128; base += SPI_MAX) begin
-      spi_read(7'(base), SPI_MAX, data);
+      u_harness.spi_read(7'(base), SPI_MAX, data);
       for (int index = 0; index < SPI_MAX; index++) begin
         case (7'(base + index))
           ADDR_ID: expected = ID_VALUE;
@@ -547,7 +480,7 @@ module tb_top_corners;
     logic [7:0] flags;
     bit limited;
     int edge_pos;
-    read_reg16(ADDR_RESYNC_LIMITED_COUNT_LO, limited_before);
+    u_harness.read_reg16(ADDR_RESYNC_LIMITED_COUNT_LO, limited_before);
     clear_flags();
     wait_bus_idle();
     clear_logs();
@@ -594,16 +527,16 @@ module tb_top_corners;
             expected_sp - edge_cycle
             ));
     end
-    read_reg16(ADDR_PHASE_ERROR_LAST_LO, last_value);
+    u_harness.read_reg16(ADDR_PHASE_ERROR_LAST_LO, last_value);
     check($signed(last_value) == phase_error, $sformatf(
           "PHASE_ERROR_LAST expected %0d got %0d", phase_error, $signed(last_value)));
-    read_reg16(ADDR_PHASE_ERROR_MAX_LO, max_value);
+    u_harness.read_reg16(ADDR_PHASE_ERROR_MAX_LO, max_value);
     check(max_value == max_expected, $sformatf(
           "PHASE_ERROR_MAX expected %0d got %0d", max_expected, max_value));
-    read_reg16(ADDR_RESYNC_LIMITED_COUNT_LO, limited_after);
+    u_harness.read_reg16(ADDR_RESYNC_LIMITED_COUNT_LO, limited_after);
     check(limited_after == limited_before + 16'(limited), $sformatf(
           "e=%0d: RESYNC_LIMITED_COUNT %0d -> %0d", phase_error, limited_before, limited_after));
-    read_reg(ADDR_FLAGS, flags);
+    u_harness.read_reg(ADDR_FLAGS, flags);
     check(flags[FLAG_RESYNC_LIMITED] == limited, $sformatf(
           "e=%0d: FLAGS.RESYNC_LIMITED %b", phase_error, flags[FLAG_RESYNC_LIMITED]));
   endtask
@@ -615,7 +548,7 @@ module tb_top_corners;
     begin_scenario("phase error one clock and one quantum around SJW, both signs");
     // PHASE_SEG2 of 6 quanta leaves room for early edges beyond SJW = 3 quanta
     configure(5, 6, 5, 6, 3);
-    spi_write(ADDR_CONTROL, 1, 64'h1);
+    u_harness.spi_write(ADDR_CONTROL, 1, 64'h1);
     errors_list = '{
         cur_sjwp - 1,
         cur_sjwp,
@@ -645,11 +578,11 @@ module tb_top_corners;
     begin_scenario("edges inside PHASE_SEG2 and in the sample clock, default timing");
     configure(DEFAULT_PRESCALER, DEFAULT_PROP_SEG, DEFAULT_PHASE_SEG1, DEFAULT_PHASE_SEG2,
               DEFAULT_SJW);
-    spi_write(ADDR_CONTROL, 1, 64'h1);
+    u_harness.spi_write(ADDR_CONTROL, 1, 64'h1);
     // first clock of PHASE_SEG2, its middle, the last clock of the bit; then the sample clock
     errors_list = '{-(cur_n - cur_sp - 1), -5, -1, cur_sp, cur_sp - 1};
     foreach (errors_list[index]) begin
-      read_reg16(ADDR_PHASE_ERROR_MAX_LO, max_value);
+      u_harness.read_reg16(ADDR_PHASE_ERROR_MAX_LO, max_value);
       if ((errors_list[index] > 0) && (errors_list[index] > max_value)) begin
         max_value = 16'(errors_list[index]);
       end
@@ -666,17 +599,17 @@ module tb_top_corners;
     longint start_cycle;
     begin_scenario("extreme legal timing sets: SJW limits, filter length, sample point");
     configure(1, 32, 16, 16, 16);
-    spi_write(ADDR_CONTROL, 1, 64'h1);
+    u_harness.spi_write(ADDR_CONTROL, 1, 64'h1);
     phase_case(cur_sjwp, 16'(cur_sjwp));
     phase_case(cur_sjwp + 1, 16'(cur_sjwp + 1));
     phase_case(-(cur_n - cur_sp - 1), 16'(cur_sjwp + 1));
     configure(1, 1, 1, 2, 1);
-    spi_write(ADDR_CONTROL, 1, 64'h1);
+    u_harness.spi_write(ADDR_CONTROL, 1, 64'h1);
     phase_case(1, 16'd1);
     phase_case(2, 16'd2);
     phase_case(-1, 16'd2);
     configure(255, 1, 1, 2, 1);
-    spi_write(ADDR_CONTROL, 1, 64'h1);
+    u_harness.spi_write(ADDR_CONTROL, 1, 64'h1);
     phase_case(cur_sjwp, 16'(cur_sjwp));
     phase_case(cur_sjwp + 1, 16'(cur_sjwp + 1));
     phase_case(-cur_sjwp, 16'(cur_sjwp + 1));
@@ -709,10 +642,10 @@ module tb_top_corners;
     int limited_start;
     begin_scenario("counter saturation: bit errors, limited resyncs, refused sets");
     configure(1, 2, 2, 2, 1);
-    spi_write(ADDR_CONTROL, 1, 64'h1);
+    u_harness.spi_write(ADDR_CONTROL, 1, 64'h1);
     // The node sends recessive bits onto a dominant bus: one bit error per bit. First, clearing
     // writes land on clocks with events: the event wins over W1C, CLEAR_COUNTERS over the event
-    spi_write(ADDR_IRQ_MASK, 1, 64'h01);
+    u_harness.spi_write(ADDR_IRQ_MASK, 1, 64'h01);
     node_set_idle(RECESSIVE, 1'b1);
     fork
       remote_clocks(DOMINANT, 4000 * cur_n);
@@ -722,8 +655,8 @@ module tb_top_corners;
           // a varying phase against the bit grid of 7 clocks
           wait_clocks(attempt % (2 * cur_n));
           clear_flags();
-          spi_write(ADDR_CONTROL, 1, 64'h1);
-          read_reg16(ADDR_BIT_ERROR_COUNT_LO, value);
+          u_harness.spi_write(ADDR_CONTROL, 1, 64'h1);
+          u_harness.read_reg16(ADDR_BIT_ERROR_COUNT_LO, value);
           check(value < 16'd40, $sformatf("BIT_ERROR_COUNT after CLEAR_COUNTERS: %0d", value));
         end
       end
@@ -731,15 +664,15 @@ module tb_top_corners;
     // the model checks FLAGS and o_irq in those clocks; here only that they happened
     check(u_model.w1c_with_event > 0, "a FLAGS write met a flag event in its clock");
     check(u_model.clear_with_event > 0, "CLEAR_COUNTERS met a counter event in its clock");
-    spi_write(ADDR_IRQ_MASK, 1, 64'h00);
-    spi_write(ADDR_CONTROL, 1, 64'h1);
+    u_harness.spi_write(ADDR_IRQ_MASK, 1, 64'h00);
+    u_harness.spi_write(ADDR_CONTROL, 1, 64'h1);
     start_at(3, start_cycle);
     fork
       remote_clocks(DOMINANT, (COUNT16_LIMIT + 40) * cur_n);
     join
     node_set_idle(RECESSIVE, 1'b0);
     remote_clocks(RECESSIVE, 20 * cur_n);
-    read_reg16(ADDR_BIT_ERROR_COUNT_LO, value);
+    u_harness.read_reg16(ADDR_BIT_ERROR_COUNT_LO, value);
     check(value == 16'hFFFF, $sformatf("BIT_ERROR_COUNT saturates: 0x%04h", value));
     // Edges two clocks late on every period: each is a limited resync until the error moves past
     // the sample point; a long dominant pulse now and then keeps hard sync disabled
@@ -754,9 +687,9 @@ module tb_top_corners;
       remote_clocks(RECESSIVE, cur_n);
     end
     remote_clocks(RECESSIVE, 20 * cur_n);
-    read_reg16(ADDR_RESYNC_LIMITED_COUNT_LO, value);
+    u_harness.read_reg16(ADDR_RESYNC_LIMITED_COUNT_LO, value);
     check(value == 16'hFFFF, $sformatf("RESYNC_LIMITED_COUNT saturates: 0x%04h", value));
-    read_reg16(ADDR_BIT_ERROR_COUNT_LO, value);
+    u_harness.read_reg16(ADDR_BIT_ERROR_COUNT_LO, value);
     check(value == 16'hFFFF, "BIT_ERROR_COUNT stays saturated");
     // Refused sets, each at its own idle bit end
     for (int attempt = 0; attempt < COUNT8_LIMIT + 3; attempt++) begin
@@ -765,8 +698,8 @@ module tb_top_corners;
     end
     wait_not_pending(done);
     expect_reg(ADDR_CONFIG_REFUSED_COUNT, 8'hFF, 8'hFF, "CONFIG_REFUSED_COUNT saturates");
-    spi_write(ADDR_CONTROL, 1, 64'h1);
-    read_reg16(ADDR_BIT_ERROR_COUNT_LO, value);
+    u_harness.spi_write(ADDR_CONTROL, 1, 64'h1);
+    u_harness.read_reg16(ADDR_BIT_ERROR_COUNT_LO, value);
     check(value == 16'h0000, "CLEAR_COUNTERS clears BIT_ERROR_COUNT");
     expect_reg(ADDR_CONFIG_REFUSED_COUNT, 8'h00, 8'hFF, "CLEAR_COUNTERS clears the refused count");
     configure(DEFAULT_PRESCALER, DEFAULT_PROP_SEG, DEFAULT_PHASE_SEG1, DEFAULT_PHASE_SEG2,
@@ -857,18 +790,18 @@ module tb_top_corners;
       begin
         wait_clocks(30 * cur_n);
         write_shadow(4, 7, 5, 3, 2);
-        read_reg(ADDR_STATUS, status);
+        u_harness.read_reg(ADDR_STATUS, status);
         check((status & (BIT_PENDING | BIT_VALID)) == (BIT_PENDING | BIT_VALID), $sformatf(
               "STATUS pending and valid during the frame: 0x%02h", status));
-        spi_read(ADDR_ACTIVE_PRESCALER, 5, data);
+        u_harness.spi_read(ADDR_ACTIVE_PRESCALER, 5, data);
         check(data[39:0] == {8'd3, 8'd3, 8'd4, 8'd8, 8'd5}, "active set unchanged mid-frame");
-        spi_read(ADDR_SHADOW_PRESCALER, 5, data);
+        u_harness.spi_read(ADDR_SHADOW_PRESCALER, 5, data);
         check(data[39:0] == {8'd2, 8'd3, 8'd5, 8'd7, 8'd4}, "shadow set holds the write");
       end
     join
     // No SPI traffic around the commit, so that it lands on the first idle bit end
     wait_clocks(13 * cur_n);
-    read_reg(ADDR_STATUS, status);
+    u_harness.read_reg(ADDR_STATUS, status);
     check(!status[STATUS_SHADOW_PENDING], "pending clears after the frame and 11 idle bits");
     check(idle_rise_cycles.size() == 1, "bus idle rises once after the frame");
     if (idle_rise_cycles.size() == 1) begin
@@ -884,7 +817,7 @@ module tb_top_corners;
       check(count_cycles_in(tx_cycles, commit_cycle + 3, commit_cycle + 2 + 63) == 0,
             "no transmit point inside the first new bit");
     end
-    spi_read(ADDR_ACTIVE_PRESCALER, 5, data);
+    u_harness.spi_read(ADDR_ACTIVE_PRESCALER, 5, data);
     check(data[39:0] == {8'd2, 8'd3, 8'd5, 8'd7, 8'd4}, "active set after the commit");
     expect_reg(ADDR_FLAGS, 8'h10, 8'h18, "CONFIG_COMMITTED set, CONFIG_REFUSED clear");
     set_current_timing(4, 7, 5, 3, 2);
@@ -1053,14 +986,14 @@ module tb_top_corners;
     longint start_cycle;
     begin_scenario("bus dominant timeout: D clocks nothing, D + 1 clocks flag, level and IRQ");
     clear_flags();
-    spi_write(ADDR_IRQ_MASK, 1, 64'h02);
+    u_harness.spi_write(ADDR_IRQ_MASK, 1, 64'h02);
     wait_bus_idle();
     clear_logs();
     start_at(3, start_cycle);
     remote_clocks(DOMINANT, DOM_TIMEOUT);
     remote_clocks(RECESSIVE, 13 * cur_n);
     expect_reg(ADDR_FLAGS, 8'h00, 8'h02, "exactly D dominant clocks raise nothing");
-    check(!irq && irq_rise_cycles.size() == 0, "no IRQ after D dominant clocks");
+    check(!u_harness.irq && irq_rise_cycles.size() == 0, "no IRQ after D dominant clocks");
     wait_bus_idle();
     clear_logs();
     fork
@@ -1089,17 +1022,17 @@ module tb_top_corners;
       end
       begin
         wait_clocks(DOM_TIMEOUT + 100);
-        read_reg(ADDR_STATUS, status);
+        u_harness.read_reg(ADDR_STATUS, status);
         check(status[STATUS_BUS_DOM_TIMEOUT], "STATUS.BUS_DOM_TIMEOUT while dominant");
       end
     join
-    read_reg(ADDR_STATUS, status);
+    u_harness.read_reg(ADDR_STATUS, status);
     check(!status[STATUS_BUS_DOM_TIMEOUT], "STATUS.BUS_DOM_TIMEOUT ends with the dominant level");
-    check(irq, "o_irq held by the sticky flag");
+    check(u_harness.irq, "o_irq held by the sticky flag");
     clear_flags();
     wait_clocks(4);
-    check(!irq, "o_irq low after the flag is cleared");
-    spi_write(ADDR_IRQ_MASK, 1, 64'h00);
+    check(!u_harness.irq, "o_irq low after the flag is cleared");
+    u_harness.spi_write(ADDR_IRQ_MASK, 1, 64'h00);
     end_scenario();
   endtask
 
@@ -1116,21 +1049,22 @@ module tb_top_corners;
     run_length  = 0;
     repeat (DOM_TIMEOUT + 10 * cur_n) begin
       @(negedge clk);
-      if (can_tx == DOMINANT) run_length++;
+      if (u_harness.can_tx == DOMINANT) run_length++;
       else run_length = 0;
       if (run_length > longest_run) longest_run = run_length;
     end
     check(longest_run == DOM_TIMEOUT + 1, $sformatf(
           "o_can_tx dominant for %0d clocks, expected D + 1 = %0d", longest_run, DOM_TIMEOUT + 1));
-    check(can_tx == RECESSIVE, "o_can_tx released while the node still sends dominant bits");
-    read_reg(ADDR_STATUS, status);
+    check(u_harness.can_tx == RECESSIVE,
+          "o_can_tx released while the node still sends dominant bits");
+    u_harness.read_reg(ADDR_STATUS, status);
     check(status[STATUS_TX_DOM_RELEASE], "STATUS.TX_DOM_RELEASE while released");
     expect_reg(ADDR_FLAGS, 8'h04, 8'h04, "FLAGS.TX_DOM_TIMEOUT set");
     // One recessive bit ends the release at its transmit point; then dominant drives again
     // Just after a sample point the node has presented another dominant bit for the next
     // transmit point; the recessive bit comes one bit later
     @(negedge clk);
-    while (!sample_point) @(negedge clk);
+    while (!u_harness.sample_point) @(negedge clk);
     @(negedge clk);
     clear_logs();
     node_bits = '{RECESSIVE, DOMINANT, DOMINANT};
@@ -1148,7 +1082,7 @@ module tb_top_corners;
             tx_cycles[2]
             ));
     end
-    read_reg(ADDR_STATUS, status);
+    u_harness.read_reg(ADDR_STATUS, status);
     check(!status[STATUS_TX_DOM_RELEASE], "release ended by a recessive bit");
     end_scenario();
   endtask
@@ -1169,7 +1103,7 @@ module tb_top_corners;
       begin
         wait_clocks(10 * cur_n);
         write_shadow(prescaler, prop, ps1, ps2, sjw);
-        read_reg(ADDR_STATUS, status);
+        u_harness.read_reg(ADDR_STATUS, status);
         check((status & (BIT_PENDING | BIT_VALID)) == BIT_PENDING, $sformatf(
               "refused set %0d/%0d/%0d/%0d/%0d: STATUS pending, not valid: 0x%02h",
               prescaler,
@@ -1185,9 +1119,9 @@ module tb_top_corners;
     check(done, "pending clears at the commit attempt");
     expect_reg(ADDR_FLAGS, 8'h08, 8'h18, "CONFIG_REFUSED set, CONFIG_COMMITTED clear");
     expect_reg(ADDR_CONFIG_REFUSED_COUNT, refused_expected, 8'hFF, "CONFIG_REFUSED_COUNT");
-    spi_read(ADDR_ACTIVE_PRESCALER, 5, data);
+    u_harness.spi_read(ADDR_ACTIVE_PRESCALER, 5, data);
     check(data[39:0] == {8'd3, 8'd3, 8'd4, 8'd8, 8'd5}, "old active set kept");
-    spi_read(ADDR_SHADOW_PRESCALER, 5, data);
+    u_harness.spi_read(ADDR_SHADOW_PRESCALER, 5, data);
     check(data[39:0] == {8'(sjw), 8'(ps2), 8'(ps1), 8'(prop), 8'(prescaler)},
           "shadow keeps the refused values");
     clear_logs();
@@ -1200,7 +1134,7 @@ module tb_top_corners;
 
   task automatic scenario_refused();
     begin_scenario("refused configuration under traffic");
-    spi_write(ADDR_CONTROL, 1, 64'h1);
+    u_harness.spi_write(ADDR_CONTROL, 1, 64'h1);
     refused_case(5, 8, 4, 3, 4, 8'd1);
     refused_case(5, 33, 4, 3, 3, 8'd2);
     refused_case(0, 8, 4, 3, 3, 8'd3);
@@ -1228,12 +1162,12 @@ module tb_top_corners;
                            inout int drops);
     logic [7:0] value;
     clear_flags();
-    spi_frame(bits, num_bits);
+    u_harness.spi_frame(bits, num_bits);
     drops++;
     expect_reg(ADDR_SPI_DROP_COUNT, 8'(drops), 8'hFF, {what, ": SPI_DROP_COUNT"});
     expect_reg(ADDR_FLAGS, 8'h20, 8'h20, {what, ": FLAGS.SPI_DROPPED"});
     expect_reg(ADDR_IRQ_MASK, 8'h00, 8'hFF, {what, ": IRQ_MASK unchanged"});
-    read_reg(ADDR_STATUS, value);
+    u_harness.read_reg(ADDR_STATUS, value);
     check(!value[STATUS_SHADOW_PENDING], {what, ": no shadow write"});
   endtask
 
@@ -1242,7 +1176,7 @@ module tb_top_corners;
     logic [63:0] data;
     logic [127:0] bits;
     begin_scenario("truncated, empty and over-long SPI frames under traffic");
-    spi_write(ADDR_CONTROL, 1, 64'h1);
+    u_harness.spi_write(ADDR_CONTROL, 1, 64'h1);
     traffic_on = 1'b1;
     fork
       background_traffic();
@@ -1257,25 +1191,25 @@ module tb_top_corners;
     drop_case({8'h03, 120'h0}, 20, "truncated read", drops);
     drop_case({8'h85, 120'h0}, 1, "one-bit frame", drops);
     drop_case({8'h85, 8'h7F, 112'h0}, 17, "write with one bit too many", drops);
-    spi_read(ADDR_SHADOW_PRESCALER, 5, data);
+    u_harness.spi_read(ADDR_SHADOW_PRESCALER, 5, data);
     check(data[39:0] == {8'd3, 8'd3, 8'd4, 8'd8, 8'd5}, "shadow unchanged by dropped frames");
     // Read-only and unmapped addresses ignore writes without dropping the frame
-    spi_write(ADDR_ID, 2, 64'hFFFF);
-    spi_write(7'h40, 1, 64'hAA);
-    spi_write(ADDR_ACTIVE_PRESCALER, 1, 64'h09);
+    u_harness.spi_write(ADDR_ID, 2, 64'hFFFF);
+    u_harness.spi_write(7'h40, 1, 64'hAA);
+    u_harness.spi_write(ADDR_ACTIVE_PRESCALER, 1, 64'h09);
     expect_reg(ADDR_ID, ID_VALUE, 8'hFF, "ID after a write");
     expect_reg(ADDR_VERSION, VERSION_VALUE, 8'hFF, "VERSION after a write");
     expect_reg(7'h40, 8'h00, 8'hFF, "unmapped address reads 0");
     expect_reg(ADDR_ACTIVE_PRESCALER, 8'd5, 8'hFF, "active prescaler after a write");
     expect_reg(ADDR_SPI_DROP_COUNT, 8'(drops), 8'hFF, "no drop for ignored writes");
     // Address wrap in a read burst: 0x7F then 0x00
-    spi_read(7'h7F, 2, data);
+    u_harness.spi_read(7'h7F, 2, data);
     check(data[15:0] == {ID_VALUE, 8'h00}, $sformatf(
           "read wraps from 0x7F to 0x00: 0x%04h", data[15:0]));
     // Counter saturation and CLEAR_COUNTERS
-    repeat (260) spi_frame('0, 0);
+    repeat (260) u_harness.spi_frame('0, 0);
     expect_reg(ADDR_SPI_DROP_COUNT, 8'hFF, 8'hFF, "SPI_DROP_COUNT saturates");
-    spi_write(ADDR_CONTROL, 1, 64'h1);
+    u_harness.spi_write(ADDR_CONTROL, 1, 64'h1);
     expect_reg(ADDR_SPI_DROP_COUNT, 8'h00, 8'hFF, "CLEAR_COUNTERS clears the drop count");
     expect_reg(ADDR_CONTROL, 8'h00, 8'hFF, "CONTROL reads 0");
     traffic_on = 1'b0;
@@ -1290,9 +1224,9 @@ module tb_top_corners;
     int dominant_samples;
     longint start_cycle;
     begin_scenario("bit errors, own echo under the transmitter rule, IRQ on a flag");
-    spi_write(ADDR_CONTROL, 1, 64'h1);
+    u_harness.spi_write(ADDR_CONTROL, 1, 64'h1);
     clear_flags();
-    spi_write(ADDR_IRQ_MASK, 1, 64'h01);
+    u_harness.spi_write(ADDR_IRQ_MASK, 1, 64'h01);
     // The node sends recessive bits while a remote frame runs: every dominant sample is an error
     wait_bus_idle();
     clear_logs();
@@ -1311,12 +1245,12 @@ module tb_top_corners;
       check(count_cycles_in(sp_cycles, be_cycles[index], be_cycles[index]) == 1,
             "o_bit_error with o_sample_point");
     end
-    read_reg16(ADDR_BIT_ERROR_COUNT_LO, value);
+    u_harness.read_reg16(ADDR_BIT_ERROR_COUNT_LO, value);
     check(value == 16'(dominant_samples), $sformatf("BIT_ERROR_COUNT %0d", value));
-    check(irq, "o_irq on BIT_ERROR with its mask bit");
-    spi_write(ADDR_IRQ_MASK, 1, 64'h00);
+    check(u_harness.irq, "o_irq on BIT_ERROR with its mask bit");
+    u_harness.spi_write(ADDR_IRQ_MASK, 1, 64'h00);
     // The node's own frame: its late echo is ignored while it drives dominant
-    spi_write(ADDR_CONTROL, 1, 64'h1);
+    u_harness.spi_write(ADDR_CONTROL, 1, 64'h1);
     wait_bus_idle();
     clear_logs();
     @(negedge clk);
@@ -1336,12 +1270,12 @@ module tb_top_corners;
     check(hs_cycles.size() == 1, "the node hard-syncs on its own start of frame");
     check(rs_cycles.size() == 0, "no resync on the node's own late echo");
     check(be_cycles.size() == 0, "no bit error on the node's own frame");
-    read_reg16(ADDR_PHASE_ERROR_LAST_LO, value);
+    u_harness.read_reg16(ADDR_PHASE_ERROR_LAST_LO, value);
     // can_tx changes two clocks into the bit; the echo arrives loop delay + 0.5 ns later and is
     // filtered S + P clocks after its first sampling edge
     check($signed(value) == 2 + (LOOP_DELAY_NS + CLK_NS) / CLK_NS + SYNC_STAGES + cur_prescaler,
           $sformatf("phase error of the ignored echo %0d", $signed(value)));
-    read_reg(ADDR_FLAGS, flags);
+    u_harness.read_reg(ADDR_FLAGS, flags);
     check(!flags[FLAG_RESYNC_LIMITED], "ignored echo is not a limited resync");
     end_scenario();
   endtask
@@ -1355,7 +1289,7 @@ module tb_top_corners;
     bit ok;
     begin_scenario("reset in operation: mid-frame, then integration; SPI frame across reset");
     configure(4, 7, 5, 3, 2);
-    spi_write(ADDR_IRQ_MASK, 1, 64'h7F);
+    u_harness.spi_write(ADDR_IRQ_MASK, 1, 64'h7F);
     wait_bus_idle();
     frame.delete();
     u_remote.append_frame(frame, 60, 3);
@@ -1372,7 +1306,7 @@ module tb_top_corners;
     wait_clocks(12 * cur_n);
     set_current_timing(DEFAULT_PRESCALER, DEFAULT_PROP_SEG, DEFAULT_PHASE_SEG1, DEFAULT_PHASE_SEG2,
                        DEFAULT_SJW);
-    spi_read(ADDR_ACTIVE_PRESCALER, 5, data);
+    u_harness.spi_read(ADDR_ACTIVE_PRESCALER, 5, data);
     check(data[39:0] == {8'd3, 8'd3, 8'd4, 8'd8, 8'd5}, "reset restores the active set");
     expect_reg(ADDR_IRQ_MASK, 8'h00, 8'hFF, "reset clears IRQ_MASK");
     // the rest of the frame may set BIT_ERROR or RESYNC_LIMITED again
@@ -1400,7 +1334,7 @@ module tb_top_corners;
     // An SPI write in progress when reset ends is ignored until CS_n has been high
     wait_bus_idle();
     fork
-      spi_write(ADDR_IRQ_MASK, 1, 64'h7F);
+      u_harness.spi_write(ADDR_IRQ_MASK, 1, 64'h7F);
       begin
         wait_clocks(30);
         apply_reset(2);
@@ -1409,10 +1343,10 @@ module tb_top_corners;
     expect_reg(ADDR_IRQ_MASK, 8'h00, 8'hFF, "write frame across reset ignored");
     expect_reg(ADDR_SPI_DROP_COUNT, 8'h00, 8'hFF, "frame across reset not counted as dropped");
     expect_reg(ADDR_FLAGS, 8'h00, 8'hFF, "no flag from the frame across reset");
-    spi_write(ADDR_IRQ_MASK, 1, 64'h41);
-    read_reg(ADDR_IRQ_MASK, value);
+    u_harness.spi_write(ADDR_IRQ_MASK, 1, 64'h41);
+    u_harness.read_reg(ADDR_IRQ_MASK, value);
     check(value == 8'h41, "the next frame after reset is taken");
-    spi_write(ADDR_IRQ_MASK, 1, 64'h00);
+    u_harness.spi_write(ADDR_IRQ_MASK, 1, 64'h00);
     end_scenario();
   endtask
 
@@ -1442,22 +1376,22 @@ module tb_top_corners;
     int one_bit_after;
     begin_scenario("derived values ready from clock w + 11: commit at the first bit end after");
     configure(1, 1, 1, 2, 1);
-    spi_write(ADDR_IRQ_MASK, 1, 64'h10);
+    u_harness.spi_write(ADDR_IRQ_MASK, 1, 64'h10);
     at_ready = 0;
     one_bit_after = 0;
     for (int phase = 0; phase < 14; phase++) begin
       clear_flags();
       wait_clocks(30);
-      check(!irq, "no IRQ before the write");
+      check(!u_harness.irq, "no IRQ before the write");
       clear_logs();
       @(negedge clk);
-      while (!tx_point) @(negedge clk);
+      while (!u_harness.tx_point) @(negedge clk);
       wait_clocks(phase);
       fork
         if (phase % 2 == 0) write_shadow(1, 1, 2, 2, 1);
         else write_shadow(1, 1, 1, 2, 1);
         begin
-          @(posedge spi_cs_n);
+          @(posedge u_harness.spi_cs_n);
           @(posedge clk);
           #1;
           cs_high_cycle = cycle;
@@ -1490,7 +1424,7 @@ module tb_top_corners;
     end
     check(at_ready > 0, "a bit end in the clock the derived values become ready");
     check(one_bit_after > 0, "a bit end in the clock before they become ready");
-    spi_write(ADDR_IRQ_MASK, 1, 64'h00);
+    u_harness.spi_write(ADDR_IRQ_MASK, 1, 64'h00);
     clear_flags();
     configure(DEFAULT_PRESCALER, DEFAULT_PROP_SEG, DEFAULT_PHASE_SEG1, DEFAULT_PHASE_SEG2,
               DEFAULT_SJW);
@@ -1502,7 +1436,7 @@ module tb_top_corners;
     bit done;
     logic [7:0] expected;
     wait_bus_idle();
-    spi_write(ADDR_SHADOW_MODE, 2, {48'h0, 7'h0, sam, 6'h0, new_mode});
+    u_harness.spi_write(ADDR_SHADOW_MODE, 2, {48'h0, 7'h0, sam, 6'h0, new_mode});
     wait_not_pending(done);
     check(done, "mode and SAM commit at an idle bus");
     expect_reg(ADDR_ACTIVE_MODE, 8'(new_mode), 8'hFF, "ACTIVE_MODE after the commit");
@@ -1511,7 +1445,8 @@ module tb_top_corners;
     expected[STATUS2_MODE_LSB+:2] = new_mode;
     expected[STATUS2_SAM] = sam;
     expect_reg(ADDR_STATUS2, expected, 8'hFF, "STATUS2 after the commit");
-    check(mode == new_mode, $sformatf("o_mode %0d after the commit, expected %0d", mode, new_mode));
+    check(u_harness.mode == new_mode, $sformatf(
+          "o_mode %0d after the commit, expected %0d", u_harness.mode, new_mode));
   endtask
 
   task automatic scenario_mode_mid_frame();
@@ -1533,18 +1468,18 @@ module tb_top_corners;
       u_remote.drive_bits(frame, 3.0);
       begin
         wait_clocks(30 * cur_n);
-        spi_write(ADDR_SHADOW_MODE, 1, 64'(MODE_LISTEN_ONLY));
-        read_reg(ADDR_STATUS, status);
+        u_harness.spi_write(ADDR_SHADOW_MODE, 1, 64'(MODE_LISTEN_ONLY));
+        u_harness.read_reg(ADDR_STATUS, status);
         check((status & (BIT_PENDING | BIT_VALID)) == (BIT_PENDING | BIT_VALID), $sformatf(
               "STATUS pending and valid after the mode write: 0x%02h", status));
         expect_reg(ADDR_SHADOW_MODE, 8'(MODE_LISTEN_ONLY), 8'hFF, "SHADOW_MODE holds the write");
         expect_reg(ADDR_ACTIVE_MODE, 8'(MODE_NORMAL), 8'hFF, "ACTIVE_MODE unchanged mid-frame");
         expect_reg(ADDR_STATUS2, 8'h00, 8'hFF, "STATUS2 unchanged mid-frame");
-        check(mode == MODE_NORMAL, "o_mode NORMAL during the frame");
+        check(u_harness.mode == MODE_NORMAL, "o_mode NORMAL during the frame");
       end
     join
     wait_clocks(13 * cur_n);
-    read_reg(ADDR_STATUS, status);
+    u_harness.read_reg(ADDR_STATUS, status);
     check(!status[STATUS_SHADOW_PENDING], "pending clears after the frame and 11 idle bits");
     check(idle_rise_cycles.size() == 1, $sformatf(
           "bus idle rises once after the frame (%0d, first %0d clocks after the start)",
@@ -1577,8 +1512,8 @@ module tb_top_corners;
     int first_sp;
     logic [15:0] value;
     begin_scenario("listen-only: receives the remote frame, o_can_tx never dominant, no bit error");
-    if (mode != MODE_LISTEN_ONLY) configure_mode(MODE_LISTEN_ONLY, 1'b0);
-    spi_write(ADDR_CONTROL, 1, 64'h1);
+    if (u_harness.mode != MODE_LISTEN_ONLY) configure_mode(MODE_LISTEN_ONLY, 1'b0);
+    u_harness.spi_write(ADDR_CONTROL, 1, 64'h1);
     clear_flags();
     wait_bus_idle();
     clear_logs();
@@ -1614,11 +1549,11 @@ module tb_top_corners;
         end
       end
     end
-    read_reg16(ADDR_BIT_ERROR_COUNT_LO, value);
+    u_harness.read_reg16(ADDR_BIT_ERROR_COUNT_LO, value);
     check(value == 16'h0, "BIT_ERROR_COUNT stays 0 in listen-only");
-    read_reg16(ADDR_LOOP_DELAY_LAST_LO, value);
+    u_harness.read_reg16(ADDR_LOOP_DELAY_LAST_LO, value);
     check(value == 16'h0, "no loop-delay record in listen-only");
-    read_reg16(ADDR_HARD_SYNC_COUNT_LO, value);
+    u_harness.read_reg16(ADDR_HARD_SYNC_COUNT_LO, value);
     check(value == 16'h1, $sformatf("HARD_SYNC_COUNT %0d", value));
     mode_scenarios++;
     end_scenario();
@@ -1634,7 +1569,7 @@ module tb_top_corners;
     logic [15:0] value;
     begin_scenario("internal loopback: own frame received, pin traffic ignored, P + 1 latency");
     configure_mode(MODE_LOOPBACK_INTERNAL, 1'b0);
-    spi_write(ADDR_CONTROL, 1, 64'h1);
+    u_harness.spi_write(ADDR_CONTROL, 1, 64'h1);
     clear_flags();
     wait_bus_idle();
     clear_logs();
@@ -1650,7 +1585,7 @@ module tb_top_corners;
       begin
         wait_clocks(3 * cur_n + 11);
         @(negedge clk);
-        while (!sample_point) @(negedge clk);
+        while (!u_harness.sample_point) @(negedge clk);
         @(negedge clk);
         load_cycle = cycle;
         node_bits  = node_frame;
@@ -1688,9 +1623,9 @@ module tb_top_corners;
         end
       end
     end
-    read_reg16(ADDR_LOOP_DELAY_LAST_LO, value);
+    u_harness.read_reg16(ADDR_LOOP_DELAY_LAST_LO, value);
     check(value == 16'h0, "no loop-delay record in internal loopback");
-    read_reg16(ADDR_HARD_SYNC_COUNT_LO, value);
+    u_harness.read_reg16(ADDR_HARD_SYNC_COUNT_LO, value);
     check(value == 16'h1, $sformatf("HARD_SYNC_COUNT %0d: the pin traffic is ignored", value));
     configure_mode(MODE_NORMAL, 1'b0);
     mode_scenarios++;
@@ -1768,7 +1703,7 @@ module tb_top_corners;
     bits = '0;
     foreach (frame_bytes[index]) bits[127-8*index-:8] = frame_bytes[index];
     @(negedge clk);
-    u_spi.frame_bits(bits, 8 * frame_bytes.size(), miso_bits);
+    u_harness.u_spi.frame_bits(bits, 8 * frame_bytes.size(), miso_bits);
     miso_bytes.delete();
     foreach (frame_bytes[index]) miso_bytes.push_back(miso_bits[127-8*index-:8]);
   endtask
@@ -1823,7 +1758,7 @@ module tb_top_corners;
     check(crc_over('{8'h88, 8'h05, 8'h08, 8'h04, 8'h03, 8'h03}) == 8'hCC,
           "CRC of the worked write example");
     check(crc_over('{8'h00, 8'h5C}) == 8'h44, "CRC of the worked read example");
-    spi_write(ADDR_CONTROL, 1, 64'h05);
+    u_harness.spi_write(ADDR_CONTROL, 1, 64'h05);
     // the frame that switched it was plain; the format applies from the next frame
     crc_expect(ADDR_CONTROL, 8'h04, "CONTROL reads SPI_CRC_EN back");
     send_bytes('{8'h00, 8'h01, 8'h00}, miso_bytes);
@@ -1874,7 +1809,7 @@ module tb_top_corners;
     crc_write(ADDR_CONTROL, '{8'h01});
     expect_reg(ADDR_CONTROL, 8'h00, 8'hFF, "plain frames again");
     expect_reg(ADDR_SPI_CRC_ERROR_COUNT, 8'd0, 8'hFF, "CLEAR_COUNTERS clears the CRC count");
-    spi_write(ADDR_FLAGS2, 1, 64'h0F);
+    u_harness.spi_write(ADDR_FLAGS2, 1, 64'h0F);
     crc_scenarios++;
     end_scenario();
   endtask
@@ -1884,10 +1819,10 @@ module tb_top_corners;
     logic [7:0] status;
     logic [63:0] data;
     begin_scenario("configuration lock set mid-frame: later shadow writes ignored and counted");
-    spi_write(ADDR_CONTROL, 1, 64'h1);
+    u_harness.spi_write(ADDR_CONTROL, 1, 64'h1);
     clear_flags();
-    spi_write(ADDR_FLAGS2, 1, 64'h0F);
-    spi_write(ADDR_IRQ_MASK2, 1, 64'h02);
+    u_harness.spi_write(ADDR_FLAGS2, 1, 64'h0F);
+    u_harness.spi_write(ADDR_IRQ_MASK2, 1, 64'h02);
     wait_bus_idle();
     clear_logs();
     frame.delete();
@@ -1897,43 +1832,43 @@ module tb_top_corners;
       begin
         wait_clocks(20 * cur_n);
         write_shadow(4, 7, 5, 3, 2);
-        spi_write(ADDR_CONTROL, 1, 64'h02);
+        u_harness.spi_write(ADDR_CONTROL, 1, 64'h02);
         expect_reg(ADDR_CONTROL, 8'h02, 8'hFF, "CONTROL.LOCK reads back");
-        check(!irq, "no IRQ before a locked write");
+        check(!u_harness.irq, "no IRQ before a locked write");
         write_shadow(6, 2, 2, 2, 1);
-        spi_read(ADDR_SHADOW_PRESCALER, 5, data);
+        u_harness.spi_read(ADDR_SHADOW_PRESCALER, 5, data);
         check(data[39:0] == {8'd2, 8'd3, 8'd5, 8'd7, 8'd4}, "the locked write left the shadow");
-        read_reg(ADDR_STATUS, status);
+        u_harness.read_reg(ADDR_STATUS, status);
         check(status[STATUS_SHADOW_PENDING], "the write before the lock is still pending");
         expect_reg(ADDR_LOCKED_WRITE_COUNT, 8'd1, 8'hFF, "LOCKED_WRITE_COUNT after one frame");
         expect_reg(ADDR_FLAGS2, 8'h02, 8'h02, "FLAGS2.LOCKED_WRITE");
-        check(irq, "o_irq on LOCKED_WRITE with its mask bit");
+        check(u_harness.irq, "o_irq on LOCKED_WRITE with its mask bit");
         // FLAGS is applied, IRQ_MASK is not; the frame counts once
-        spi_write(ADDR_FLAGS, 2, 64'h7F7F);
+        u_harness.spi_write(ADDR_FLAGS, 2, 64'h7F7F);
         expect_reg(ADDR_IRQ_MASK, 8'h00, 8'hFF, "IRQ_MASK locked");
         expect_reg(ADDR_LOCKED_WRITE_COUNT, 8'd2, 8'hFF, "one count per frame");
-        spi_write(ADDR_SHADOW_MODE, 2, 64'h0101);
+        u_harness.spi_write(ADDR_SHADOW_MODE, 2, 64'h0101);
         expect_reg(ADDR_SHADOW_MODE, 8'h00, 8'hFF, "SHADOW_MODE locked");
-        spi_write(ADDR_IRQ_MASK2, 1, 64'h00);
+        u_harness.spi_write(ADDR_IRQ_MASK2, 1, 64'h00);
         expect_reg(ADDR_IRQ_MASK2, 8'h02, 8'hFF, "IRQ_MASK2 locked");
-        spi_write(ADDR_CONTROL, 1, 64'h00);
+        u_harness.spi_write(ADDR_CONTROL, 1, 64'h00);
         expect_reg(ADDR_CONTROL, 8'h02, 8'hFF, "writing 0 does not clear LOCK");
       end
     join
     wait_clocks(13 * cur_n);
-    spi_read(ADDR_ACTIVE_PRESCALER, 5, data);
+    u_harness.spi_read(ADDR_ACTIVE_PRESCALER, 5, data);
     check(data[39:0] == {8'd2, 8'd3, 8'd5, 8'd7, 8'd4}, "the set written before the lock commits");
     expect_reg(ADDR_FLAGS, 8'h10, 8'h18, "CONFIG_COMMITTED while locked");
     set_current_timing(4, 7, 5, 3, 2);
-    spi_write(ADDR_FLAGS2, 1, 64'h02);
+    u_harness.spi_write(ADDR_FLAGS2, 1, 64'h02);
     wait_clocks(4);
-    check(!irq, "flag clearing works while locked");
-    spi_write(ADDR_CONTROL, 1, 64'h01);
+    check(!u_harness.irq, "flag clearing works while locked");
+    u_harness.spi_write(ADDR_CONTROL, 1, 64'h01);
     expect_reg(ADDR_LOCKED_WRITE_COUNT, 8'd0, 8'hFF, "CLEAR_COUNTERS works while locked");
     // only reset clears the lock; a frame that sets LOCK and writes locked bytes is applied whole
     apply_reset(RESET_CLOCKS);
     expect_reg(ADDR_CONTROL, 8'h00, 8'hFF, "reset clears LOCK");
-    spi_write(ADDR_CONTROL, 6, {16'h0, 8'h0C, 8'h00, 8'h11, 8'h00, 8'h00, 8'h02});
+    u_harness.spi_write(ADDR_CONTROL, 6, {16'h0, 8'h0C, 8'h00, 8'h11, 8'h00, 8'h00, 8'h02});
     expect_reg(ADDR_IRQ_MASK, 8'h11, 8'hFF, "IRQ_MASK written by the locking frame");
     expect_reg(ADDR_IRQ_MASK2, 8'h0C, 8'hFF, "IRQ_MASK2 written by the locking frame");
     expect_reg(ADDR_LOCKED_WRITE_COUNT, 8'd0, 8'hFF, "the locking frame is no locked write");
@@ -1957,7 +1892,7 @@ module tb_top_corners;
     $timeformat(-9, 1, "", 0);
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    u_spi.set_seed(seed);
+    u_harness.u_spi.set_seed(seed);
     cases = 0;
     errors = 0;
     scenarios = 0;
@@ -2042,13 +1977,13 @@ module tb_top_corners;
 
   // Assertions: strobe ordering of the bit interface
   a_points_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) !(tx_point && sample_point))
+  assert property (@(posedge clk) disable iff (!rst_n) !(u_harness.tx_point && u_harness.sample_point))
   else $error("o_tx_point and o_sample_point in one clock");
   a_bit_error_at_sample :
-  assert property (@(posedge clk) disable iff (!rst_n) bit_error |-> sample_point)
+  assert property (@(posedge clk) disable iff (!rst_n) u_harness.bit_error |-> u_harness.sample_point)
   else $error("o_bit_error without o_sample_point");
   a_one_sync_strobe :
-  assert property (@(posedge clk) disable iff (!rst_n) !(hard_sync && resync))
+  assert property (@(posedge clk) disable iff (!rst_n) !(u_harness.hard_sync && u_harness.resync))
   else $error("o_hard_sync and o_resync in one clock");
 
 endmodule

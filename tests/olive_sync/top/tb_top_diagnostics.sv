@@ -13,10 +13,9 @@ module tb_top_diagnostics;
                               + DEFAULT_PHASE_SEG2;
   localparam int BIT_CLOCKS = BIT_QUANTA * DEFAULT_PRESCALER;
   localparam real BIT_NS = CLOCK_PERIOD_NS * BIT_CLOCKS;
-  localparam int NODES = 3;
-  localparam int DUT_NODE = 0;
-  localparam int REMOTE_NODE = 1;
-  localparam int ACKER_NODE = 2;
+  localparam int REMOTES = 2;
+  localparam int REMOTE_INDEX = 0;
+  localparam int ACKER_INDEX = 1;
   localparam real FAST_PPM = 10000.0;
   localparam real SLOW_PPM = -10000.0;
   localparam int RANDOM_FRAMES = 8;
@@ -86,117 +85,36 @@ module tb_top_diagnostics;
 
   logic clk;
   logic rst_n;
-  logic stream_rst_n;
-  bit stream_hold;
 
-  // DUT pins
   logic can_rx;
-  logic can_tx;
-  logic spi_sclk;
-  logic spi_cs_n;
-  logic spi_mosi;
-  logic spi_miso;
-  logic spi_miso_oe;
-  logic tx_bit;
-  logic tx_enable;
-  logic tx_point;
-  logic sample_point;
-  logic sampled_bit;
-  logic bit_error;
-  logic hard_sync;
-  logic resync;
-  logic bus_idle;
-  logic hs_enabled;
-  logic irq;
-  logic [1:0] mode;
 
   // Bus side; the receive pin can be driven by the bench instead of the transceiver
   logic dut_rxd;
-  bit rx_override;
+  bit   rx_override;
   logic override_level;
   logic remote_txd;
   logic remote_rxd;
   logic acker_txd;
   logic acker_rxd;
-  logic [NODES-1:0] bus_tx;
-  logic [NODES-1:0] bus_rx;
-  logic bus_line;
 
   assign can_rx = rx_override ? override_level : dut_rxd;
-  assign stream_rst_n = rst_n && !stream_hold;
 
-  olive_sync_top u_dut (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_can_rx      (can_rx),
-      .o_can_tx      (can_tx),
-      .i_spi_sclk    (spi_sclk),
-      .i_spi_cs_n    (spi_cs_n),
-      .i_spi_mosi    (spi_mosi),
-      .o_spi_miso    (spi_miso),
-      .o_spi_miso_oe (spi_miso_oe),
-      .i_tx_bit      (tx_bit),
-      .i_tx_enable   (tx_enable),
-      .o_tx_point    (tx_point),
-      .o_sample_point(sample_point),
-      .o_sampled_bit (sampled_bit),
-      .o_bit_error   (bit_error),
-      .o_hard_sync   (hard_sync),
-      .o_resync      (resync),
-      .o_bus_idle    (bus_idle),
-      .o_hs_enabled  (hs_enabled),
-      .o_irq         (irq),
-      .o_mode        (mode)
-  );
-
-  olive_sync_tb_bitstream #(
-      .NAME("dut")
-  ) u_stream (
-      .i_clk         (clk),
-      .i_rst_n       (stream_rst_n),
-      .i_tx_point    (tx_point),
-      .i_sample_point(sample_point),
-      .i_sampled_bit (sampled_bit),
-      .i_bit_error   (bit_error),
-      .i_can_tx      (can_tx),
-      .o_tx_bit      (tx_bit),
-      .o_tx_enable   (tx_enable)
-  );
-
-  olive_sync_tb_spi_master u_spi (
-      .o_sclk(spi_sclk),
-      .o_cs_n(spi_cs_n),
-      .o_mosi(spi_mosi),
-      .i_miso(spi_miso)
-  );
-
-  olive_sync_tb_transceiver u_dut_xcvr (
-      .i_txd   (can_tx),
-      .o_bus_tx(bus_tx[DUT_NODE]),
-      .i_bus_rx(bus_rx[DUT_NODE]),
-      .o_rxd   (dut_rxd)
-  );
-
-  olive_sync_tb_transceiver u_remote_xcvr (
-      .i_txd   (remote_txd),
-      .o_bus_tx(bus_tx[REMOTE_NODE]),
-      .i_bus_rx(bus_rx[REMOTE_NODE]),
-      .o_rxd   (remote_rxd)
-  );
-
-  olive_sync_tb_transceiver u_acker_xcvr (
-      .i_txd   (acker_txd),
-      .o_bus_tx(bus_tx[ACKER_NODE]),
-      .i_bus_rx(bus_rx[ACKER_NODE]),
-      .o_rxd   (acker_rxd)
-  );
-
-  olive_sync_tb_bus #(
-      .NODES(NODES)
-  ) u_bus (
-      .i_tx  (bus_tx),
-      .o_rx  (bus_rx),
-      .o_line(bus_line)
+  // The remote is remote 0, the acker remote 1
+  olive_sync_tb_harness #(
+      .NAME           ("tb_top_diagnostics"),
+      .WATCHDOG_CLOCKS(WATCHDOG_CLOCKS),
+      .STREAM         (1'b1),
+      .REMOTES        (REMOTES)
+  ) u_harness (
+      .o_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_can_rx    (can_rx),
+      .i_tx_bit    (1'b1),
+      .i_tx_enable (1'b0),
+      .o_xcvr_rxd  (dut_rxd),
+      .i_remote_txd({acker_txd, remote_txd}),
+      .o_remote_rxd({acker_rxd, remote_rxd}),
+      .o_bus_line  ()
   );
 
   // The node whose frames are measured
@@ -215,18 +133,6 @@ module tb_top_diagnostics;
       .o_txd(acker_txd)
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #(CLOCK_PERIOD_NS / 2.0) clk = ~clk;
-  end
-
-  int watchdog_clocks;
-  initial watchdog_clocks = 0;
-  always @(posedge clk) begin
-    watchdog_clocks++;
-    if (watchdog_clocks > WATCHDOG_CLOCKS) $fatal(1, "tb_top_diagnostics: watchdog expired");
-  end
-
   // Pin-level counts since the last CLEAR_COUNTERS (or reset)
   int hard_sync_pins;
   int resync_pins;
@@ -239,9 +145,9 @@ module tb_top_diagnostics;
       resync_pins <= 0;
       bit_error_pins <= 0;
     end else begin
-      if (hard_sync) hard_sync_pins <= hard_sync_pins + 1;
-      if (resync) resync_pins <= resync_pins + 1;
-      if (bit_error) bit_error_pins <= bit_error_pins + 1;
+      if (u_harness.hard_sync) hard_sync_pins <= hard_sync_pins + 1;
+      if (u_harness.resync) resync_pins <= resync_pins + 1;
+      if (u_harness.bit_error) bit_error_pins <= bit_error_pins + 1;
     end
   end
 
@@ -266,11 +172,11 @@ module tb_top_diagnostics;
       interval_clocks <= 0;
       interval_resync <= 1'b0;
       interval_hard_sync <= 1'b0;
-    end else if (sample_point) begin
-      if (interval_valid && measuring && !interval_hard_sync && !hard_sync) begin
+    end else if (u_harness.sample_point) begin
+      if (interval_valid && measuring && !interval_hard_sync && !u_harness.hard_sync) begin
         int phase_clocks;
         phase_clocks = interval_clocks + 1 - BIT_CLOCKS;
-        if (interval_resync || resync) begin
+        if (interval_resync || u_harness.resync) begin
           corrections++;
           if (phase_clocks < correction_min) correction_min = phase_clocks;
           if (phase_clocks > correction_max) correction_max = phase_clocks;
@@ -289,8 +195,8 @@ module tb_top_diagnostics;
       interval_hard_sync <= 1'b0;
     end else begin
       interval_clocks <= interval_clocks + 1;
-      if (resync) interval_resync <= 1'b1;
-      if (hard_sync) interval_hard_sync <= 1'b1;
+      if (u_harness.resync) interval_resync <= 1'b1;
+      if (u_harness.hard_sync) interval_hard_sync <= 1'b1;
     end
   end
 
@@ -320,7 +226,7 @@ module tb_top_diagnostics;
   task automatic wait_quiet(input string what, input int frames);
     int waited;
     waited = 0;
-    while (!(u_remote.engine.quiet() && u_stream.engine.quiet() && u_acker.engine.quiet())) begin
+    while (!(u_remote.engine.quiet() && u_harness.u_stream.engine.quiet() && u_acker.engine.quiet())) begin
       wait_bits(1);
       waited++;
       if (waited > FRAME_WAIT_BITS * frames) begin
@@ -328,37 +234,18 @@ module tb_top_diagnostics;
              "%s: traffic did not finish (remote %s, dut %s)",
              what,
              u_remote.engine.state.name(),
-             u_stream.engine.state.name()
+             u_harness.u_stream.engine.state.name()
              ));
         return;
       end
     end
   endtask
 
-  // SPI pins change on falling clock edges only, away from the sampling edge
-  task automatic spi_write(input logic [ADDR_W-1:0] addr, input int num_bytes,
-                           input logic [63:0] data);
-    @(negedge clk);
-    u_spi.write_regs(addr, num_bytes, data);
-  endtask
-
-  task automatic spi_read(input logic [ADDR_W-1:0] addr, input int num_bytes,
-                          output logic [63:0] data);
-    @(negedge clk);
-    u_spi.read_regs(addr, num_bytes, data);
-  endtask
-
-  task automatic read_reg(input logic [ADDR_W-1:0] addr, output logic [7:0] value);
-    logic [63:0] data;
-    spi_read(addr, 1, data);
-    value = data[7:0];
-  endtask
-
   // The whole snapshot range, 0x18..0x2F
   task automatic read_snapshot();
     logic [63:0] data;
     for (int first = 0; first < SNAP_BYTES; first += SPI_FRAME_BYTES) begin
-      spi_read(ADDR_SNAPSHOT_FIRST + ADDR_W'(first), SPI_FRAME_BYTES, data);
+      u_harness.spi_read(ADDR_SNAPSHOT_FIRST + ADDR_W'(first), SPI_FRAME_BYTES, data);
       for (int i = 0; i < SPI_FRAME_BYTES; i++) snapshot[first+i] = data[8*i+:8];
     end
   endtask
@@ -377,7 +264,7 @@ module tb_top_diagnostics;
 
   // CLEAR_COUNTERS on a quiet bus, with the pin counts and the measured extremes
   task automatic clear_counters();
-    spi_write(ADDR_CONTROL, 1, {56'h0, CONTROL_CLEAR});
+    u_harness.spi_write(ADDR_CONTROL, 1, {56'h0, CONTROL_CLEAR});
     @(posedge clk);
     zero_pins <= 1'b1;
     @(posedge clk);
@@ -391,9 +278,9 @@ module tb_top_diagnostics;
   task automatic configure(input logic [ADDR_W-1:0] addr, input int num_bytes,
                            input logic [63:0] data, input string what);
     logic [7:0] status;
-    spi_write(addr, num_bytes, data);
+    u_harness.spi_write(addr, num_bytes, data);
     for (int poll = 0; poll < POLL_LIMIT; poll++) begin
-      read_reg(ADDR_STATUS, status);
+      u_harness.read_reg(ADDR_STATUS, status);
       if ((status & STATUS_PENDING_BIT) == 0) return;
     end
     fail($sformatf("%s: shadow still pending", what));
@@ -402,22 +289,23 @@ module tb_top_diagnostics;
   task automatic set_mode(input op_mode_e new_mode);
     logic [7:0] status2;
     configure(ADDR_SHADOW_MODE, 1, {56'h0, 8'(new_mode)}, "mode change");
-    read_reg(ADDR_STATUS2, status2);
-    check(mode == new_mode, $sformatf("o_mode %0d after committing mode %0d", mode, new_mode));
+    u_harness.read_reg(ADDR_STATUS2, status2);
+    check(u_harness.mode == new_mode, $sformatf(
+          "o_mode %0d after committing mode %0d", u_harness.mode, new_mode));
     check(status2[STATUS2_MODE_LSB+:2] == new_mode, $sformatf(
           "STATUS2 mode %0d after committing mode %0d", status2[STATUS2_MODE_LSB+:2], new_mode));
     // The bit-stream model does not know the mode: in LISTEN_ONLY its acknowledge never reaches
     // the pin, which the assertion below checks instead
-    u_stream.check_can_tx = (new_mode == MODE_NORMAL);
+    u_harness.u_stream.check_can_tx = (new_mode == MODE_NORMAL);
   endtask
 
   task automatic set_delays(input real remote_part_ns);
-    u_dut_xcvr.set_delays(DUT_TXD_NS, DUT_RXD_NS);
-    u_bus.set_cable(DUT_NODE, DUT_CABLE_NS);
-    u_remote_xcvr.set_delays(remote_part_ns, remote_part_ns);
-    u_bus.set_cable(REMOTE_NODE, remote_part_ns);
-    u_acker_xcvr.set_delays(0.0, 0.0);
-    u_bus.set_cable(ACKER_NODE, 0.0);
+    u_harness.set_dut_delays(DUT_TXD_NS, DUT_RXD_NS);
+    u_harness.set_dut_cable(DUT_CABLE_NS);
+    u_harness.set_remote_delays(REMOTE_INDEX, remote_part_ns, remote_part_ns);
+    u_harness.set_remote_cable(REMOTE_INDEX, remote_part_ns);
+    u_harness.set_remote_delays(ACKER_INDEX, 0.0, 0.0);
+    u_harness.set_remote_cable(ACKER_INDEX, 0.0);
   endtask
 
   function automatic int own_loop_clocks();
@@ -430,34 +318,34 @@ module tb_top_diagnostics;
   task automatic check_delivery(input string what);
     int sent_count;
     sent_count = u_remote.engine.sent.size() - remote_sent_index;
-    check(u_stream.engine.received.size() - dut_received_index == sent_count, $sformatf(
+    check(u_harness.u_stream.engine.received.size() - dut_received_index == sent_count, $sformatf(
           "%s: remote sent %0d frames, the DUT received %0d",
           what,
           sent_count,
-          u_stream.engine.received.size() - dut_received_index
+          u_harness.u_stream.engine.received.size() - dut_received_index
           ));
     for (int i = 0; i < sent_count; i++) begin
       int received_slot;
       received_slot = dut_received_index + i;
       check(
-          (received_slot < u_stream.engine.received.size()) &&
-                u_stream.engine.received[received_slot].equals(
+          (received_slot < u_harness.u_stream.engine.received.size()) &&
+                u_harness.u_stream.engine.received[received_slot].equals(
           u_remote.engine.sent[remote_sent_index+i]), $sformatf(
           "%s: remote frame %0d not received by the DUT", what, i));
     end
-    sent_count = u_stream.engine.sent.size() - dut_sent_index;
+    sent_count = u_harness.u_stream.engine.sent.size() - dut_sent_index;
     for (int i = 0; i < sent_count; i++) begin
       int received_slot;
       received_slot = remote_received_index + i;
       check(
           (received_slot < u_remote.engine.received.size()) &&
                 u_remote.engine.received[received_slot].equals(
-          u_stream.engine.sent[dut_sent_index+i]), $sformatf(
+          u_harness.u_stream.engine.sent[dut_sent_index+i]), $sformatf(
           "%s: DUT frame %0d not received by the remote", what, i));
     end
     remote_sent_index = u_remote.engine.sent.size();
-    dut_received_index = u_stream.engine.received.size();
-    dut_sent_index = u_stream.engine.sent.size();
+    dut_received_index = u_harness.u_stream.engine.received.size();
+    dut_sent_index = u_harness.u_stream.engine.sent.size();
     remote_received_index = u_remote.engine.received.size();
   endtask
 
@@ -613,7 +501,8 @@ module tb_top_diagnostics;
     for (int i = 0; i < NORMAL_FRAMES; i++) u_remote.engine.queue_frame(random_frame(1'b1));
     wait_quiet("remote frames", NORMAL_FRAMES);
     // The DUT's frames last: their final records are its own echoes
-    for (int i = 0; i < NORMAL_FRAMES; i++) u_stream.engine.queue_frame(random_frame(1'b1));
+    for (int i = 0; i < NORMAL_FRAMES; i++)
+      u_harness.u_stream.engine.queue_frame(random_frame(1'b1));
     wait_quiet("dut frames", NORMAL_FRAMES);
     check_delivery("normal phase");
     read_snapshot();
@@ -669,11 +558,11 @@ module tb_top_diagnostics;
     int pulses;
     int run_clocks;
     logic [63:0] data;
-    stream_hold = 1'b1;
+    u_harness.stream_hold = 1'b1;
     override_level = RECESSIVE;
     rx_override = 1'b1;
     configure(ADDR_SHADOW_PRESCALER, 5, {24'h0, 8'd1, 8'd2, 8'd1, 8'd1, 8'd1}, "short bit");
-    spi_read(ADDR_ACTIVE_PRESCALER, 5, data);
+    u_harness.spi_read(ADDR_ACTIVE_PRESCALER, 5, data);
     check(data[39:0] == {8'd1, 8'd2, 8'd1, 8'd1, 8'd1}, $sformatf(
           "short bit not active: 0x%010h", data[39:0]));
     drive_rx(RECESSIVE, 12 * SHORT_BIT_CLOCKS);
@@ -732,9 +621,9 @@ module tb_top_diagnostics;
     rx_override = 1'b0;
     // The bit-stream model restarts between a sample point and the next transmit point, so its
     // interface checks see whole bits
-    @(posedge clk iff sample_point);
+    @(posedge clk iff u_harness.sample_point);
     @(negedge clk);
-    stream_hold = 1'b0;
+    u_harness.stream_hold = 1'b0;
     wait_bits(SETTLE_BITS);
   endtask
 
@@ -751,31 +640,31 @@ module tb_top_diagnostics;
     clear_counters();
     for (int i = 0; i < 2; i++) u_remote.engine.queue_frame(random_frame(1'b1));
     wait_quiet("remote frames", 2);
-    u_stream.engine.queue_frame(random_frame(1'b1));
+    u_harness.u_stream.engine.queue_frame(random_frame(1'b1));
     wait_quiet("dut frame", 1);
     check_delivery("clear phase");
     // Dropped frames: empty and short ones
     no_bits = '0;
     for (int i = 0; i < COUNT8_EVENTS; i++) begin
       @(negedge clk);
-      u_spi.frame_bits(no_bits, (i % 2) * 3, miso_bits);
+      u_harness.u_spi.frame_bits(no_bits, (i % 2) * 3, miso_bits);
     end
     // A refused set (SJW above PHASE_SEG2), then the default SJW back
     configure(ADDR_SHADOW_SJW, 1, {56'h0, 8'(DEFAULT_PHASE_SEG2 + 1)}, "refused set");
     configure(ADDR_SHADOW_SJW, 1, {56'h0, 8'(DEFAULT_SJW)}, "default SJW");
     // Locked writes to IRQ_MASK
-    spi_write(ADDR_CONTROL, 1, {56'h0, CONTROL_LOCK_BIT});
-    for (int i = 0; i < COUNT8_EVENTS; i++) spi_write(ADDR_IRQ_MASK, 1, 64'h0);
+    u_harness.spi_write(ADDR_CONTROL, 1, {56'h0, CONTROL_LOCK_BIT});
+    for (int i = 0; i < COUNT8_EVENTS; i++) u_harness.spi_write(ADDR_IRQ_MASK, 1, 64'h0);
     // CRC errors: one bit of each frame inverted, then CRC off with a good frame
-    spi_write(ADDR_CONTROL, 1, {56'h0, CONTROL_CRC_BIT});
+    u_harness.spi_write(ADDR_CONTROL, 1, {56'h0, CONTROL_CRC_BIT});
     for (int i = 0; i < COUNT8_EVENTS; i++) begin
       @(negedge clk);
       // Never the write bit of the command: that would make a read frame
-      u_spi.write_frame_crc(ADDR_IRQ_MASK, 1, 64'h0, 1 + (i % 23), -1);
+      u_harness.u_spi.write_frame_crc(ADDR_IRQ_MASK, 1, 64'h0, 1 + (i % 23), -1);
     end
     @(negedge clk);
-    u_spi.write_regs_crc(ADDR_CONTROL, 1, 64'h0);
-    read_reg(ADDR_ID, id_value);
+    u_harness.u_spi.write_regs_crc(ADDR_CONTROL, 1, 64'h0);
+    u_harness.read_reg(ADDR_ID, id_value);
     check(id_value == ID_VALUE, $sformatf("ID 0x%02h after SPI CRC off", id_value));
     read_snapshot();
     foreach (WIDE_REGISTERS[i]) begin
@@ -813,7 +702,7 @@ module tb_top_diagnostics;
     $display("PHASE_ERROR_EARLY_MAX=%0d PHASE_ERROR_LATE_MAX=%0d clocks", snap16_signed(
              ADDR_PHASE_ERROR_EARLY_MAX_LO), snap16_signed(ADDR_PHASE_ERROR_LATE_MAX_LO));
     // CLEAR_COUNTERS works under the lock and clears the whole range
-    spi_write(ADDR_CONTROL, 1, {56'h0, CONTROL_CLEAR});
+    u_harness.spi_write(ADDR_CONTROL, 1, {56'h0, CONTROL_CLEAR});
     read_snapshot();
     for (int i = 0; i < SNAP_BYTES; i++) begin
       check(snapshot[i] == 8'h00, $sformatf(
@@ -847,7 +736,7 @@ module tb_top_diagnostics;
     repeat (RESET_CLOCKS) @(posedge clk);
     rst_n <= 1'b1;
     reset_time = $realtime;
-    read_reg(ADDR_CONTROL, control);
+    u_harness.read_reg(ADDR_CONTROL, control);
     check(control == 8'h00, $sformatf("CONTROL 0x%02h after reset: LOCK not cleared", control));
     wait_quiet("frames after reset", frames.size());
     after_reset = 0;
@@ -874,8 +763,8 @@ module tb_top_diagnostics;
       int sent_slot;
       int received_slot;
       sent_slot = u_remote.engine.sent.size() - after_reset + i;
-      received_slot = u_stream.engine.received.size() - after_reset + i;
-      check((received_slot >= 0) && u_stream.engine.received[received_slot].equals(
+      received_slot = u_harness.u_stream.engine.received.size() - after_reset + i;
+      check((received_slot >= 0) && u_harness.u_stream.engine.received[received_slot].equals(
             u_remote.engine.sent[sent_slot]), $sformatf("frame %0d after reset not received", i));
     end
   endtask
@@ -892,7 +781,7 @@ module tb_top_diagnostics;
     correction_max = 0;
     plain_bits = 0;
     zero_pins = 1'b0;
-    stream_hold = 1'b0;
+    u_harness.stream_hold = 1'b0;
     rx_override = 1'b0;
     override_level = RECESSIVE;
     remote_sent_index = 0;
@@ -902,11 +791,11 @@ module tb_top_diagnostics;
     rst_n = 1'b0;
     bus_log = new();
     #1;
-    u_stream.engine.log = bus_log;
+    u_harness.u_stream.engine.log = bus_log;
     u_remote.engine.log = bus_log;
-    u_acker.engine.log  = bus_log;
+    u_acker.engine.log = bus_log;
     set_delays(0.0);
-    u_dut_xcvr.set_rx_guard(CLOCK_PERIOD_NS, CLOCK_PERIOD_NS / 2.0);
+    u_harness.guard_dut_rxd();
     repeat (RESET_CLOCKS) @(posedge clk);
     rst_n <= 1'b1;
     wait_bits(SETTLE_BITS);
@@ -925,8 +814,8 @@ module tb_top_diagnostics;
     saturation_phase();
     clear_phase();
     reset_phase();
-    cases += u_stream.checks + corrections + plain_bits;
-    errors += u_stream.errors + u_stream.engine.error_count + u_remote.engine.error_count
+    cases += u_harness.u_stream.checks + corrections + plain_bits;
+    errors += u_harness.u_stream.errors + u_harness.u_stream.engine.error_count + u_remote.engine.error_count
         + u_acker.engine.error_count;
     $display("RESULT tb_top_diagnostics cases=%0d errors=%0d", cases, errors);
     if (errors == 0) $finish;
@@ -934,16 +823,13 @@ module tb_top_diagnostics;
   end
 
   // Assertions
-  a_can_tx_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(can_tx))
-  else $error("o_can_tx unknown");
 
   a_listen_only_recessive :
-  assert property (@(posedge clk) disable iff (!rst_n) (mode == MODE_LISTEN_ONLY) |-> can_tx)
+  assert property (@(posedge clk) disable iff (!rst_n) (u_harness.mode == MODE_LISTEN_ONLY) |-> u_harness.can_tx)
   else $error("o_can_tx dominant in LISTEN_ONLY");
 
   a_syncs_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) !(hard_sync && resync))
+  assert property (@(posedge clk) disable iff (!rst_n) !(u_harness.hard_sync && u_harness.resync))
   else $error("o_hard_sync and o_resync together");
 
 endmodule

@@ -13,7 +13,6 @@ module tb_top_error_traffic;
                                + DEFAULT_PHASE_SEG2) * DEFAULT_PRESCALER;
   localparam real BIT_NS = CLOCK_PERIOD_NS * BIT_CLOCKS;
   localparam int NODES = 3;
-  localparam int DUT_NODE = 0;
   localparam int SENDER_NODE = 1;
   localparam int WITNESS_NODE = 2;
   localparam int PHASES = 2;
@@ -70,97 +69,28 @@ module tb_top_error_traffic;
   logic clk;
   logic rst_n;
 
-  // DUT pins
   logic can_rx;
-  logic can_tx;
-  logic spi_sclk;
-  logic spi_cs_n;
-  logic spi_mosi;
-  logic spi_miso;
-  logic spi_miso_oe;
-  logic tx_bit;
-  logic tx_enable;
-  logic tx_point;
-  logic sample_point;
-  logic sampled_bit;
-  logic bit_error;
-  logic hard_sync;
-  logic resync;
-  logic bus_idle;
-  logic hs_enabled;
-  logic irq;
-  logic [1:0] mode;
 
   // Bus side
   logic [NODES-1:0] node_txd;
   logic [NODES-1:0] node_rxd;
-  logic [NODES-1:0] bus_tx;
-  logic [NODES-1:0] bus_rx;
-  logic bus_line;
 
-  olive_sync_top u_dut (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_can_rx      (can_rx),
-      .o_can_tx      (can_tx),
-      .i_spi_sclk    (spi_sclk),
-      .i_spi_cs_n    (spi_cs_n),
-      .i_spi_mosi    (spi_mosi),
-      .o_spi_miso    (spi_miso),
-      .o_spi_miso_oe (spi_miso_oe),
-      .i_tx_bit      (tx_bit),
-      .i_tx_enable   (tx_enable),
-      .o_tx_point    (tx_point),
-      .o_sample_point(sample_point),
-      .o_sampled_bit (sampled_bit),
-      .o_bit_error   (bit_error),
-      .o_hard_sync   (hard_sync),
-      .o_resync      (resync),
-      .o_bus_idle    (bus_idle),
-      .o_hs_enabled  (hs_enabled),
-      .o_irq         (irq),
-      .o_mode        (mode)
-  );
-
-  olive_sync_tb_bitstream #(
-      .NAME("dut")
-  ) u_stream (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_tx_point    (tx_point),
-      .i_sample_point(sample_point),
-      .i_sampled_bit (sampled_bit),
-      .i_bit_error   (bit_error),
-      .i_can_tx      (can_tx),
-      .o_tx_bit      (tx_bit),
-      .o_tx_enable   (tx_enable)
-  );
-
-  olive_sync_tb_spi_master u_spi (
-      .o_sclk(spi_sclk),
-      .o_cs_n(spi_cs_n),
-      .o_mosi(spi_mosi),
-      .i_miso(spi_miso)
-  );
-
-  assign node_txd[DUT_NODE] = can_tx;
-  assign can_rx = node_rxd[DUT_NODE];
-
-  for (genvar node = 0; node < NODES; node++) begin : g_xcvr
-    olive_sync_tb_transceiver u_xcvr (
-        .i_txd   (node_txd[node]),
-        .o_bus_tx(bus_tx[node]),
-        .i_bus_rx(bus_rx[node]),
-        .o_rxd   (node_rxd[node])
-    );
-  end
-
-  olive_sync_tb_bus #(
-      .NODES(NODES)
-  ) u_bus (
-      .i_tx  (bus_tx),
-      .o_rx  (bus_rx),
-      .o_line(bus_line)
+  // Node n > 0 is remote n - 1 of the harness
+  olive_sync_tb_harness #(
+      .NAME           ("tb_top_error_traffic"),
+      .WATCHDOG_CLOCKS(WATCHDOG_CLOCKS),
+      .STREAM         (1'b1),
+      .REMOTES        (NODES - 1)
+  ) u_harness (
+      .o_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_can_rx    (can_rx),
+      .i_tx_bit    (1'b1),
+      .i_tx_enable (1'b0),
+      .o_xcvr_rxd  (can_rx),
+      .i_remote_txd(node_txd[NODES-1:SENDER_NODE]),
+      .o_remote_rxd(node_rxd[NODES-1:SENDER_NODE]),
+      .o_bus_line  ()
   );
 
   olive_sync_tb_remote_node #(
@@ -176,18 +106,6 @@ module tb_top_error_traffic;
       .i_rxd(node_rxd[WITNESS_NODE]),
       .o_txd(node_txd[WITNESS_NODE])
   );
-
-  initial begin
-    clk = 1'b0;
-    forever #(CLOCK_PERIOD_NS / 2.0) clk = ~clk;
-  end
-
-  int watchdog_clocks;
-  initial watchdog_clocks = 0;
-  always @(posedge clk) begin
-    watchdog_clocks++;
-    if (watchdog_clocks > WATCHDOG_CLOCKS) $fatal(1, "tb_top_error_traffic: watchdog expired");
-  end
 
   int errors;
   int cases;
@@ -277,7 +195,7 @@ module tb_top_error_traffic;
     commit_e expected;
     end_clock   = t - 2;
     committed   = (mode_change_clock == t - 1);
-    edge_start  = hard_sync || resync;
+    edge_start  = u_harness.hard_sync || u_harness.resync;
     ready_clock = pending_apply_clock + SHADOW_READY_CLOCKS;
     if (!pending_model || !last_sample_idle || edge_start || spi_clearly_busy(
             end_clock
@@ -306,8 +224,9 @@ module tb_top_error_traffic;
              edge_start
              ));
       end
-      if (mode !== 2'(SET_MODE[pending_set])) begin
-        fail($sformatf("o_mode %0d after commit, written %0d", mode, SET_MODE[pending_set]));
+      if (u_harness.mode !== 2'(SET_MODE[pending_set])) begin
+        fail($sformatf("o_mode %0d after commit, written %0d", u_harness.mode, SET_MODE[pending_set]
+             ));
       end
       if (expected == COMMIT_MUST) commits_checked_must++;
       active_set = pending_set;
@@ -331,7 +250,7 @@ module tb_top_error_traffic;
     bit expect_hs;
     bit expect_idle;
     int run_before;
-    value = sampled_bit;
+    value = u_harness.sampled_bit;
     run_before = recessive_run;
     sample_checks++;
     // Every SOF after 10 recessive samples hard-syncs; nothing else does
@@ -356,17 +275,19 @@ module tb_top_error_traffic;
     end
     expect_hs   = recessive_run >= HS_ENABLE_BITS;
     expect_idle = recessive_run >= BUS_IDLE_BITS;
-    if (hs_enabled !== expect_hs) begin
-      fail($sformatf("o_hs_enabled %b after %0d recessive samples", hs_enabled, recessive_run));
-      if (hs_enabled === 1'b1) hs_rise_bad++;
+    if (u_harness.hs_enabled !== expect_hs) begin
+      fail($sformatf(
+           "o_hs_enabled %b after %0d recessive samples", u_harness.hs_enabled, recessive_run));
+      if (u_harness.hs_enabled === 1'b1) hs_rise_bad++;
     end
-    if (bus_idle !== expect_idle) begin
-      fail($sformatf("o_bus_idle %b after %0d recessive samples", bus_idle, recessive_run));
-      if (bus_idle === 1'b1) idle_rise_bad++;
+    if (u_harness.bus_idle !== expect_idle) begin
+      fail($sformatf("o_bus_idle %b after %0d recessive samples", u_harness.bus_idle, recessive_run
+           ));
+      if (u_harness.bus_idle === 1'b1) idle_rise_bad++;
     end
     if ((recessive_run == HS_ENABLE_BITS) && (run_before == HS_ENABLE_BITS - 1)) hs_rises++;
     if ((recessive_run == BUS_IDLE_BITS) && (run_before == BUS_IDLE_BITS - 1)) idle_rises++;
-    last_sample_idle = bus_idle;
+    last_sample_idle = u_harness.bus_idle;
     // Sample clock SP after the bit start when nothing synchronized in between
     if (tx_seen && !sync_since_tx) begin
       sp_checks++;
@@ -389,7 +310,7 @@ module tb_top_error_traffic;
   // The DUT's bit-stream engine has taken the sample: delimiter and intermission positions
   function automatic void check_engine_state();
     can_node_engine dut_engine;
-    dut_engine = u_stream.engine;
+    dut_engine = u_harness.u_stream.engine;
     if ((dut_engine.state == ST_ERROR_DELIM) && (dut_engine.state_bits == 1)) begin
       dut_flag_runs.push_back(last_dominant_run);
     end
@@ -399,18 +320,19 @@ module tb_top_error_traffic;
       // Delimiter and two intermission bits: hard sync enabled from this sample on
       cases++;
       hs_after_delimiter++;
-      if ((recessive_run != HS_ENABLE_BITS) || (hs_enabled !== 1'b1)) begin
+      if ((recessive_run != HS_ENABLE_BITS) || (u_harness.hs_enabled !== 1'b1)) begin
         fail($sformatf(
              "second intermission bit after a delimiter: run %0d, o_hs_enabled %b",
              recessive_run,
-             hs_enabled
+             u_harness.hs_enabled
              ));
       end
     end else if (after_delimiter && (dut_engine.state == ST_IDLE)
                  && (recessive_run == BUS_IDLE_BITS)) begin
       cases++;
       idle_after_delimiter++;
-      if (bus_idle !== 1'b1) fail("third intermission bit after a delimiter: no bus idle");
+      if (u_harness.bus_idle !== 1'b1)
+        fail("third intermission bit after a delimiter: no bus idle");
       after_delimiter = 1'b0;
     end else if ((dut_engine.state != ST_ERROR_DELIM) && (dut_engine.state != ST_INTERMISSION))
     begin
@@ -421,7 +343,7 @@ module tb_top_error_traffic;
   always @(posedge clk) begin
     clock_count++;
     rx_history[clock_count%HISTORY] = can_rx;
-    cs_low = (spi_cs_n === 1'b0);
+    cs_low = (u_harness.spi_cs_n === 1'b0);
     if (!rst_n || skip_clock) begin
       skip_clock = !rst_n;
       recessive_run = 0;
@@ -435,37 +357,37 @@ module tb_top_error_traffic;
       active_set = 0;
       engine_check_due = 1'b0;
       after_delimiter = 1'b0;
-      mode_prev = mode;
+      mode_prev = u_harness.mode;
       mode_change_clock = -1;
     end else if (monitor_on) begin
       if (engine_check_due) begin
         engine_check_due = 1'b0;
         check_engine_state();
       end
-      if (mode !== mode_prev) mode_change_clock = clock_count;
-      if ((mode_change_clock == clock_count - 1) && !tx_point) begin
+      if (u_harness.mode !== mode_prev) mode_change_clock = clock_count;
+      if ((mode_change_clock == clock_count - 1) && !u_harness.tx_point) begin
         fail("o_mode changed, but the next clock is not a transmit point");
       end
-      if (hard_sync) hard_sync_in_interval = 1'b1;
-      if (hard_sync || resync) sync_since_sample = 1'b1;
-      if (tx_point) begin
+      if (u_harness.hard_sync) hard_sync_in_interval = 1'b1;
+      if (u_harness.hard_sync || u_harness.resync) sync_since_sample = 1'b1;
+      if (u_harness.tx_point) begin
         check_boundary(clock_count);
         tx_seen = 1'b1;
         last_tx_clock = clock_count;
         sync_since_tx = 1'b0;
-      end else if (hard_sync || resync) begin
+      end else if (u_harness.hard_sync || u_harness.resync) begin
         sync_since_tx = 1'b1;
       end
-      if (sample_point) check_sample();
-      mode_prev = mode;
+      if (u_harness.sample_point) check_sample();
+      mode_prev = u_harness.mode;
     end else begin
-      mode_prev = mode;
+      mode_prev = u_harness.mode;
     end
   end
 
   // CS_n edges at the pins, in monitor clocks
-  always @(negedge spi_cs_n) cs_fall_clock = clock_count + 1;
-  always @(posedge spi_cs_n) begin
+  always @(negedge u_harness.spi_cs_n) cs_fall_clock = clock_count + 1;
+  always @(posedge u_harness.spi_cs_n) begin
     cs_rise_clock = clock_count + 1;
     if (shadow_write_frame) begin
       pending_apply_clock = cs_rise_clock + SYNC_STAGES + 1;
@@ -479,9 +401,9 @@ module tb_top_error_traffic;
   // ---------------------------------------------------------------------------------------------
   realtime line_time[$];
   logic line_value[$];
-  always @(bus_line) begin
+  always @(u_harness.bus_line) begin
     line_time.push_back($realtime);
-    line_value.push_back(bus_line);
+    line_value.push_back(u_harness.bus_line);
   end
 
   realtime mask_start[$];
@@ -572,7 +494,7 @@ module tb_top_error_traffic;
   endtask
 
   function automatic bit all_quiet();
-    return u_sender.engine.quiet() && u_witness.engine.quiet() && u_stream.engine.quiet();
+    return u_sender.engine.quiet() && u_witness.engine.quiet() && u_harness.u_stream.engine.quiet();
   endfunction
 
   task automatic wait_quiet(input string what);
@@ -587,24 +509,11 @@ module tb_top_error_traffic;
              what,
              u_sender.engine.state.name(),
              u_witness.engine.state.name(),
-             u_stream.engine.state.name()
+             u_harness.u_stream.engine.state.name()
              ));
         return;
       end
     end
-  endtask
-
-  // SPI pins change on falling clock edges only, away from the sampling edge
-  task automatic spi_read(input logic [ADDR_W-1:0] addr, input int num_bytes,
-                          output logic [63:0] data);
-    @(negedge clk);
-    u_spi.read_regs(addr, num_bytes, data);
-  endtask
-
-  task automatic spi_write(input logic [ADDR_W-1:0] addr, input int num_bytes,
-                           input logic [63:0] data);
-    @(negedge clk);
-    u_spi.write_regs(addr, num_bytes, data);
   endtask
 
   task automatic write_config(input int set);
@@ -621,10 +530,11 @@ module tb_top_error_traffic;
     pending_set = set;
     @(negedge clk);
     shadow_write_frame = 1'b1;
-    u_spi.write_regs(ADDR_SHADOW_PRESCALER, CONFIG_BYTES, data);
-    $display("WRITE set=%0d during %s at %0.0f ns", set, u_stream.engine.state.name(), $realtime);
+    u_harness.u_spi.write_regs(ADDR_SHADOW_PRESCALER, CONFIG_BYTES, data);
+    $display("WRITE set=%0d during %s at %0.0f ns", set, u_harness.u_stream.engine.state.name(),
+             $realtime);
     // Still inside the traffic: the write is pending
-    spi_read(ADDR_STATUS, 1, status);
+    u_harness.spi_read(ADDR_STATUS, 1, status);
     cases++;
     if (!status[STATUS_SHADOW_PENDING] && pending_model) begin
       fail($sformatf("STATUS 0x%02x: shadow not pending after the write", status[7:0]));
@@ -636,9 +546,9 @@ module tb_top_error_traffic;
     logic [63:0] data;
     logic [63:0] flags;
     logic [63:0] status;
-    spi_read(ADDR_ACTIVE_PRESCALER, CONFIG_BYTES, data);
-    spi_read(ADDR_FLAGS, 1, flags);
-    spi_read(ADDR_STATUS, 1, status);
+    u_harness.spi_read(ADDR_ACTIVE_PRESCALER, CONFIG_BYTES, data);
+    u_harness.spi_read(ADDR_FLAGS, 1, flags);
+    u_harness.spi_read(ADDR_STATUS, 1, status);
     reads_checked++;
     cases++;
     if ((int'(data[7:0]) != SET_PRESCALER[active_set])
@@ -653,7 +563,7 @@ module tb_top_error_traffic;
       fail($sformatf("FLAGS 0x%02x after a commit", flags[7:0]));
     end
     if (status[STATUS_SHADOW_PENDING]) fail("STATUS: shadow still pending after the commit");
-    spi_write(ADDR_FLAGS, 1, 64'(1 << FLAG_CONFIG_COMMITTED));
+    u_harness.spi_write(ADDR_FLAGS, 1, 64'(1 << FLAG_CONFIG_COMMITTED));
     commit_seen_since_read = 1'b0;
   endtask
 
@@ -724,7 +634,7 @@ module tb_top_error_traffic;
       EV_FLAG_IN_DUT_FRAME: begin
         requester = u_witness.engine;
         u_witness.request_flag(ST_FRAME, flag_after, 1'b0);
-        u_stream.engine.queue_frame(frame);
+        u_harness.u_stream.engine.queue_frame(frame);
         check_superposed = 1'b1;
         dominant_lead = dominant_before(stuffed, flag_after);
       end
@@ -914,26 +824,25 @@ module tb_top_error_traffic;
     rst_n = 1'b0;
     bus_log = new();
     #1;
-    u_stream.engine.log = bus_log;
+    u_harness.u_stream.engine.log = bus_log;
     u_sender.engine.log = bus_log;
     u_witness.engine.log = bus_log;
-    u_stream.engine.report_errors = 1'b0;
+    u_harness.u_stream.engine.report_errors = 1'b0;
     u_sender.engine.report_errors = 1'b0;
     u_witness.engine.report_errors = 1'b0;
     loop_ns = real'($urandom_range(LOOP_MAX_NS, LOOP_MIN_NS));
     dut_share = $urandom_range(QUARTERS - 1, 1);
     // Each node's TXD, RXD and cable take a share of the loop between the DUT and the sender
-    g_xcvr[DUT_NODE].u_xcvr.set_delays(loop_ns * dut_share / 16.0, loop_ns * dut_share / 16.0);
-    u_bus.set_cable(DUT_NODE, loop_ns * dut_share / 16.0);
+    u_harness.set_dut_delays(loop_ns * dut_share / 16.0, loop_ns * dut_share / 16.0);
+    u_harness.set_dut_cable(loop_ns * dut_share / 16.0);
     for (int node = 1; node < NODES; node++) begin
       real part;
       part = loop_ns * (QUARTERS - dut_share) / 16.0 * (1.0 + 0.25 * (node - 1));
-      if (node == SENDER_NODE) g_xcvr[SENDER_NODE].u_xcvr.set_delays(part, part);
-      else g_xcvr[WITNESS_NODE].u_xcvr.set_delays(part, part);
-      u_bus.set_cable(node, part);
+      u_harness.set_remote_delays(node - 1, part, part);
+      u_harness.set_remote_cable(node - 1, part);
     end
-    g_xcvr[DUT_NODE].u_xcvr.set_rx_guard(CLOCK_PERIOD_NS, CLOCK_PERIOD_NS / 2.0);
-    u_bus.open_trace({outdir, "/tb_top_error_traffic_bus.vcd"});
+    u_harness.guard_dut_rxd();
+    u_harness.open_trace({outdir, "/tb_top_error_traffic_bus.vcd"});
     repeat (RESET_CLOCKS) @(posedge clk);
     rst_n <= 1'b1;
     monitor_on = 1'b1;
@@ -957,8 +866,10 @@ module tb_top_error_traffic;
       if (commit_seen_since_read) check_committed();
       cases++;
       if (pending_model) fail("a written set is still pending after 15 idle bits");
-      check_delivery("sender to dut", u_sender.engine.sent, u_stream.engine.received, sender_index);
-      check_delivery("dut to sender", u_stream.engine.sent, u_sender.engine.received, dut_index);
+      check_delivery("sender to dut", u_sender.engine.sent, u_harness.u_stream.engine.received,
+                     sender_index);
+      check_delivery("dut to sender", u_harness.u_stream.engine.sent, u_sender.engine.received,
+                     dut_index);
       $display("PHASE offset_ppm=%0.0f rounds=%0d commits=%0d", OFFSET_PPM[phase], rounds_run,
                commits);
     end
@@ -968,10 +879,10 @@ module tb_top_error_traffic;
     raised_all.push_back(u_sender.engine.flag_raised_time[i]);
     foreach (u_witness.engine.flag_raised_time[i])
     raised_all.push_back(u_witness.engine.flag_raised_time[i]);
-    errors += unexplained_errors(u_stream.engine, raised_all);
+    errors += unexplained_errors(u_harness.u_stream.engine, raised_all);
     errors += unexplained_errors(u_sender.engine, raised_all);
     errors += unexplained_errors(u_witness.engine, raised_all);
-    errors += u_stream.errors;
+    errors += u_harness.u_stream.errors;
     cases++;
     if (((u_sender.engine.error_flags_raised + u_witness.engine.error_flags_raised)
          != error_requests)
@@ -997,8 +908,8 @@ module tb_top_error_traffic;
     if (frames_checked == 0) fail("no frame checked");
     cases += sample_checks + hard_sync_checks + sp_checks;
 
-    u_bus.close_trace();
-    collect_episodes(u_stream.engine);
+    u_harness.close_trace();
+    collect_episodes(u_harness.u_stream.engine);
     collect_episodes(u_sender.engine);
     collect_episodes(u_witness.engine);
     if (!write_decoder_trace({outdir, "/tb_top_error_traffic.vcd"})) fail("cannot write the trace");
@@ -1020,16 +931,15 @@ module tb_top_error_traffic;
   end
 
   // Assertions
-  a_can_tx_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(can_tx))
-  else $error("o_can_tx unknown");
 
   a_sampled_known :
-  assert property (@(posedge clk) disable iff (!rst_n) sample_point |-> !$isunknown(sampled_bit))
+  assert property (@(posedge clk) disable iff (!rst_n) u_harness.sample_point |-> !$isunknown(
+      u_harness.sampled_bit
+  ))
   else $error("o_sampled_bit unknown at a sample point");
 
   a_sync_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) !(hard_sync && resync))
+  assert property (@(posedge clk) disable iff (!rst_n) !(u_harness.hard_sync && u_harness.resync))
   else $error("o_hard_sync and o_resync together");
 
 endmodule

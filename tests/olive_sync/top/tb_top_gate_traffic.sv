@@ -33,9 +33,6 @@ module tb_top_gate_traffic;
   localparam int NEW_SJW_CLOCKS = NEW_SJW * NEW_PRESCALER;
   localparam real BIT_NS = CLOCK_PERIOD_NS * NEW_BIT_CLOCKS;
 
-  localparam int NODES = 2;
-  localparam int DUT_NODE = 0;
-  localparam int REMOTE_NODE = 1;
 
   // The DUT's own loop is its TXD, its cable both ways and its RXD, each one stage. The pins
   // change on clock edges and 340 ns is not a whole number of clocks, so no echo meets an edge.
@@ -80,92 +77,27 @@ module tb_top_gate_traffic;
   logic clk;
   logic rst_n;
 
-  // DUT pins
   logic can_rx;
-  logic can_tx;
-  logic spi_sclk;
-  logic spi_cs_n;
-  logic spi_mosi;
-  logic spi_miso;
-  logic spi_miso_oe;
-  logic tx_bit;
-  logic tx_enable;
-  logic tx_point;
-  logic sample_point;
-  logic sampled_bit;
-  logic bit_error;
-  logic hard_sync;
-  logic resync;
-  logic bus_idle;
-  logic hs_enabled;
-  logic irq;
-  logic [1:0] mode;
 
   // Bus side
   logic remote_txd;
   logic remote_rxd;
-  logic [NODES-1:0] bus_tx;
-  logic [NODES-1:0] bus_rx;
-  logic bus_line;
 
-  olive_sync_top u_dut (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_can_rx      (can_rx),
-      .o_can_tx      (can_tx),
-      .i_spi_sclk    (spi_sclk),
-      .i_spi_cs_n    (spi_cs_n),
-      .i_spi_mosi    (spi_mosi),
-      .o_spi_miso    (spi_miso),
-      .o_spi_miso_oe (spi_miso_oe),
-      .i_tx_bit      (tx_bit),
-      .i_tx_enable   (tx_enable),
-      .o_tx_point    (tx_point),
-      .o_sample_point(sample_point),
-      .o_sampled_bit (sampled_bit),
-      .o_bit_error   (bit_error),
-      .o_hard_sync   (hard_sync),
-      .o_resync      (resync),
-      .o_bus_idle    (bus_idle),
-      .o_hs_enabled  (hs_enabled),
-      .o_irq         (irq),
-      .o_mode        (mode)
-  );
-
-  olive_sync_tb_bitstream #(
-      .NAME("dut")
-  ) u_stream (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_tx_point    (tx_point),
-      .i_sample_point(sample_point),
-      .i_sampled_bit (sampled_bit),
-      .i_bit_error   (bit_error),
-      .i_can_tx      (can_tx),
-      .o_tx_bit      (tx_bit),
-      .o_tx_enable   (tx_enable)
-  );
-
-  olive_sync_tb_transceiver u_dut_xcvr (
-      .i_txd   (can_tx),
-      .o_bus_tx(bus_tx[DUT_NODE]),
-      .i_bus_rx(bus_rx[DUT_NODE]),
-      .o_rxd   (can_rx)
-  );
-
-  olive_sync_tb_transceiver u_remote_xcvr (
-      .i_txd   (remote_txd),
-      .o_bus_tx(bus_tx[REMOTE_NODE]),
-      .i_bus_rx(bus_rx[REMOTE_NODE]),
-      .o_rxd   (remote_rxd)
-  );
-
-  olive_sync_tb_bus #(
-      .NODES(NODES)
-  ) u_bus (
-      .i_tx  (bus_tx),
-      .o_rx  (bus_rx),
-      .o_line(bus_line)
+  olive_sync_tb_harness #(
+      .NAME           ("tb_top_gate_traffic"),
+      .WATCHDOG_CLOCKS(WATCHDOG_CLOCKS),
+      .STREAM         (1'b1),
+      .REMOTES        (1)
+  ) u_harness (
+      .o_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_can_rx    (can_rx),
+      .i_tx_bit    (1'b1),
+      .i_tx_enable (1'b0),
+      .o_xcvr_rxd  (can_rx),
+      .i_remote_txd(remote_txd),
+      .o_remote_rxd(remote_rxd),
+      .o_bus_line  ()
   );
 
   // The remote node is configured with the new set from the start; it is silent until the DUT
@@ -181,25 +113,6 @@ module tb_top_gate_traffic;
       .i_rxd(remote_rxd),
       .o_txd(remote_txd)
   );
-
-  olive_sync_tb_spi_master u_spi (
-      .o_sclk(spi_sclk),
-      .o_cs_n(spi_cs_n),
-      .o_mosi(spi_mosi),
-      .i_miso(spi_miso)
-  );
-
-  initial begin
-    clk = 1'b0;
-    forever #(CLOCK_PERIOD_NS / 2.0) clk = ~clk;
-  end
-
-  int watchdog_clocks;
-  initial watchdog_clocks = 0;
-  always @(posedge clk) begin
-    watchdog_clocks++;
-    if (watchdog_clocks > WATCHDOG_CLOCKS) $fatal(1, "tb_top_gate_traffic: watchdog expired");
-  end
 
   // Pin monitor. It samples on the falling clock edge, half a clock away from every output change;
   // the test thread reads its results after a rising edge.
@@ -243,26 +156,26 @@ module tb_top_gate_traffic;
       clocks_since_tx_point = -1;
     end else begin
       if (clocks_since_tx_point >= 0) clocks_since_tx_point++;
-      if (tx_point) begin
+      if (u_harness.tx_point) begin
         if (timing_log_on && (clocks_since_tx_point > 0)) bit_log.push_back(clocks_since_tx_point);
         clocks_since_tx_point = 0;
       end
-      if (sample_point) begin
+      if (u_harness.sample_point) begin
         if (timing_log_on) begin
           sp_log.push_back(clocks_since_tx_point);
-          idle_log.push_back(bus_idle);
+          idle_log.push_back(u_harness.bus_idle);
         end
-        if (capture_on) samples.push_back(sampled_bit);
+        if (capture_on) samples.push_back(u_harness.sampled_bit);
       end
       if (capture_on && (rx_at_previous_edge == RECESSIVE) && (rx_at_edge == DOMINANT)) begin
         fall_edge_clock.push_back(clocks_since_tx_point + 1 + SYNC_STAGES + NEW_PRESCALER);
-        fall_own.push_back(can_tx == DOMINANT);
+        fall_own.push_back(u_harness.can_tx == DOMINANT);
       end
       rx_at_previous_edge = rx_at_edge;
-      if (hard_sync) hard_sync_strobes++;
-      if (resync) resync_strobes++;
-      if (bit_error) bit_error_strobes++;
-      if (irq) irq_high_clocks++;
+      if (u_harness.hard_sync) hard_sync_strobes++;
+      if (u_harness.resync) resync_strobes++;
+      if (u_harness.bit_error) bit_error_strobes++;
+      if (u_harness.irq) irq_high_clocks++;
     end
   end
 
@@ -281,19 +194,6 @@ module tb_top_gate_traffic;
   task automatic check_value(input string what, input longint got, input longint expected);
     cases++;
     if (got != expected) fail($sformatf("%s: read %0d, expected %0d", what, got, expected));
-  endtask
-
-  // SPI pins change on falling clock edges only, away from the sampling edge
-  task automatic spi_write(input logic [ADDR_W-1:0] addr, input int num_bytes,
-                           input logic [63:0] data);
-    @(negedge clk);
-    u_spi.write_regs(addr, num_bytes, data);
-  endtask
-
-  task automatic spi_read(input logic [ADDR_W-1:0] addr, input int num_bytes,
-                          output logic [63:0] data);
-    @(negedge clk);
-    u_spi.read_regs(addr, num_bytes, data);
   endtask
 
   function automatic int byte_at(input logic [63:0] data, input logic [ADDR_W-1:0] first,
@@ -325,7 +225,7 @@ module tb_top_gate_traffic;
 
   task automatic read_stats(output stats_t stats);
     logic [63:0] data;
-    spi_read(ADDR_BIT_ERROR_COUNT_LO, 8, data);
+    u_harness.spi_read(ADDR_BIT_ERROR_COUNT_LO, 8, data);
     stats.bit_error_count = word_at(data, ADDR_BIT_ERROR_COUNT_LO, ADDR_BIT_ERROR_COUNT_LO);
     stats.resync_limited_count =
         word_at(data, ADDR_BIT_ERROR_COUNT_LO, ADDR_RESYNC_LIMITED_COUNT_LO);
@@ -333,18 +233,18 @@ module tb_top_gate_traffic;
     stats.config_refused_count = byte_at(data, ADDR_BIT_ERROR_COUNT_LO, ADDR_CONFIG_REFUSED_COUNT);
     stats.phase_error_last =
         int'($signed(16'(word_at(data, ADDR_BIT_ERROR_COUNT_LO, ADDR_PHASE_ERROR_LAST_LO))));
-    spi_read(ADDR_PHASE_ERROR_MAX_LO, 8, data);
+    u_harness.spi_read(ADDR_PHASE_ERROR_MAX_LO, 8, data);
     stats.phase_error_max = word_at(data, ADDR_PHASE_ERROR_MAX_LO, ADDR_PHASE_ERROR_MAX_LO);
     stats.phase_error_late_max =
         int'($signed(16'(word_at(data, ADDR_PHASE_ERROR_MAX_LO, ADDR_PHASE_ERROR_LATE_MAX_LO))));
     stats.resync_count = word_at(data, ADDR_PHASE_ERROR_MAX_LO, ADDR_RESYNC_COUNT_LO);
-    spi_read(ADDR_HARD_SYNC_COUNT_LO, 6, data);
+    u_harness.spi_read(ADDR_HARD_SYNC_COUNT_LO, 6, data);
     stats.hard_sync_count = word_at(data, ADDR_HARD_SYNC_COUNT_LO, ADDR_HARD_SYNC_COUNT_LO);
     stats.loop_delay_last = word_at(data, ADDR_HARD_SYNC_COUNT_LO, ADDR_LOOP_DELAY_LAST_LO);
     stats.loop_delay_max  = word_at(data, ADDR_HARD_SYNC_COUNT_LO, ADDR_LOOP_DELAY_MAX_LO);
-    spi_read(ADDR_FLAGS, 1, data);
+    u_harness.spi_read(ADDR_FLAGS, 1, data);
     stats.flags = int'(data[7:0]);
-    spi_read(ADDR_FLAGS2, 1, data);
+    u_harness.spi_read(ADDR_FLAGS2, 1, data);
     stats.flags2 = int'(data[7:0]);
   endtask
 
@@ -391,18 +291,18 @@ module tb_top_gate_traffic;
     repeat (RESET_CLOCKS) @(posedge clk);
     rst_n <= 1'b1;
     repeat (SPI_AFTER_RESET_CLOCKS) @(posedge clk);
-    spi_write(ADDR_SHADOW_PRESCALER, SHADOW_BYTES, {
-              8'h00,
-              NEW_SAM,
-              NEW_MODE,
-              8'(NEW_SJW),
-              8'(NEW_PHASE_SEG2),
-              8'(NEW_PHASE_SEG1),
-              8'(NEW_PROP_SEG),
-              8'(NEW_PRESCALER)
-              });
+    u_harness.spi_write(ADDR_SHADOW_PRESCALER, SHADOW_BYTES, {
+                        8'h00,
+                        NEW_SAM,
+                        NEW_MODE,
+                        8'(NEW_SJW),
+                        8'(NEW_PHASE_SEG2),
+                        8'(NEW_PHASE_SEG1),
+                        8'(NEW_PROP_SEG),
+                        8'(NEW_PRESCALER)
+                        });
     // Before bus idle the write waits: pending, and valid since the set is legal
-    spi_read(ADDR_STATUS, 1, data);
+    u_harness.spi_read(ADDR_STATUS, 1, data);
     cases++;
     if (data[STATUS_BUS_IDLE]) begin
       fail("bus idle before the shadow write could be seen pending");
@@ -438,7 +338,7 @@ module tb_top_gate_traffic;
       check_value($sformatf("bit length, bit %0d", i), bit_log[i],
                   (i <= idle_index) ? DEFAULT_BIT_CLOCKS : NEW_BIT_CLOCKS);
     end
-    spi_read(ADDR_ACTIVE_PRESCALER, ACTIVE_BYTES, data);
+    u_harness.spi_read(ADDR_ACTIVE_PRESCALER, ACTIVE_BYTES, data);
     check_value("ACTIVE_PRESCALER", byte_at(data, ADDR_ACTIVE_PRESCALER, ADDR_ACTIVE_PRESCALER),
                 NEW_PRESCALER);
     check_value("ACTIVE_PROP_SEG", byte_at(data, ADDR_ACTIVE_PRESCALER, ADDR_ACTIVE_PROP_SEG),
@@ -450,25 +350,25 @@ module tb_top_gate_traffic;
     check_value("ACTIVE_SJW", byte_at(data, ADDR_ACTIVE_PRESCALER, ADDR_ACTIVE_SJW), NEW_SJW);
     check_value("ACTIVE_MODE", byte_at(data, ADDR_ACTIVE_PRESCALER, ADDR_ACTIVE_MODE), NEW_MODE);
     check_value("ACTIVE_SAM", byte_at(data, ADDR_ACTIVE_PRESCALER, ADDR_ACTIVE_SAM), NEW_SAM);
-    spi_read(ADDR_FLAGS, 1, data);
+    u_harness.spi_read(ADDR_FLAGS, 1, data);
     check_value("FLAGS after the commit", data[7:0], 1 << FLAG_CONFIG_COMMITTED);
-    spi_read(ADDR_STATUS, 1, data);
+    u_harness.spi_read(ADDR_STATUS, 1, data);
     check_value("STATUS after the commit", data[7:0] & STATUS_LEVEL_MASK, STATUS_COMMITTED);
-    spi_read(ADDR_STATUS2, 1, data);
+    u_harness.spi_read(ADDR_STATUS2, 1, data);
     check_value("STATUS2 after the commit", data[7:0], {5'b0, NEW_MODE[1:0], 1'b0});
-    spi_read(ADDR_ID, 2, data);
+    u_harness.spi_read(ADDR_ID, 2, data);
     check_value("ID", byte_at(data, ADDR_ID, ADDR_ID), ID_VALUE);
     check_value("VERSION", byte_at(data, ADDR_ID, ADDR_VERSION), VERSION_VALUE);
     // o_irq follows the committed flag once its mask bit is set, and falls when it is cleared
     @(posedge clk);
     check_value("o_irq clocks with every mask bit clear", irq_high_clocks, 0);
-    spi_write(ADDR_IRQ_MASK, 1, 64'(8'h01 << FLAG_CONFIG_COMMITTED));
+    u_harness.spi_write(ADDR_IRQ_MASK, 1, 64'(8'h01 << FLAG_CONFIG_COMMITTED));
     repeat (IRQ_SETTLE_CLOCKS) @(negedge clk);
-    check_value("o_irq with CONFIG_COMMITTED set and masked in", irq, 1);
-    spi_write(ADDR_FLAGS, 1, 64'(FLAGS_CLEAR_ALL));
+    check_value("o_irq with CONFIG_COMMITTED set and masked in", u_harness.irq, 1);
+    u_harness.spi_write(ADDR_FLAGS, 1, 64'(FLAGS_CLEAR_ALL));
     repeat (IRQ_SETTLE_CLOCKS) @(negedge clk);
-    check_value("o_irq after clearing the flags", irq, 0);
-    spi_read(ADDR_FLAGS, 1, data);
+    check_value("o_irq after clearing the flags", u_harness.irq, 0);
+    u_harness.spi_read(ADDR_FLAGS, 1, data);
     check_value("FLAGS after clearing", data[7:0], 0);
     @(posedge clk);
     irq_high_clocks = 0;
@@ -539,7 +439,7 @@ module tb_top_gate_traffic;
   task automatic wait_quiet(input string what);
     int waited_ns;
     waited_ns = 0;
-    while (!(u_remote.engine.quiet() && u_stream.engine.quiet())) begin
+    while (!(u_remote.engine.quiet() && u_harness.u_stream.engine.quiet())) begin
       #(POLL_NS);
       waited_ns += POLL_NS;
       if (waited_ns > BIT_NS * FRAME_WAIT_BITS) begin
@@ -547,7 +447,7 @@ module tb_top_gate_traffic;
              "%s did not finish (remote %s, dut %s)",
              what,
              u_remote.engine.state.name(),
-             u_stream.engine.state.name()
+             u_harness.u_stream.engine.state.name()
              ));
         return;
       end
@@ -564,8 +464,8 @@ module tb_top_gate_traffic;
     int ack_errors_before;
     int expected_bit_errors;
     what = dut_sends ? "frame sent" : "frame received";
-    sender = dut_sends ? u_stream.engine : u_remote.engine;
-    receiver = dut_sends ? u_remote.engine : u_stream.engine;
+    sender = dut_sends ? u_harness.u_stream.engine : u_remote.engine;
+    receiver = dut_sends ? u_remote.engine : u_harness.u_stream.engine;
     @(posedge clk);
     samples.delete();
     fall_edge_clock.delete();
@@ -573,7 +473,7 @@ module tb_top_gate_traffic;
     capture_on = 1'b1;
     hard_syncs_before = hard_sync_strobes;
     bit_errors_before = bit_error_strobes;
-    ack_errors_before = u_stream.bit_errors_ack;
+    ack_errors_before = u_harness.u_stream.bit_errors_ack;
     sender.queue_frame(frame);
     wait_quiet(what);
     @(posedge clk);
@@ -585,8 +485,8 @@ module tb_top_gate_traffic;
     expected_bit_errors = dut_sends ? 1 : 0;
     check_value({what, ": o_bit_error strobes"}, bit_error_strobes - bit_errors_before,
                 expected_bit_errors);
-    check_value({what, ": bit errors in the ACK slot"}, u_stream.bit_errors_ack - ack_errors_before,
-                expected_bit_errors);
+    check_value({what, ": bit errors in the ACK slot"},
+                u_harness.u_stream.bit_errors_ack - ack_errors_before, expected_bit_errors);
     cases++;
     if ((sender.sent.size() != 1) || !sender.sent[0].equals(frame)) begin
       fail($sformatf("%s: %s did not complete %s", what, sender.name, frame.to_string()));
@@ -595,9 +495,10 @@ module tb_top_gate_traffic;
     if ((receiver.received.size() != 1) || !receiver.received[0].equals(frame)) begin
       fail($sformatf("%s: %s did not receive %s", what, receiver.name, frame.to_string()));
     end
-    check_value({what, ": errors seen by the DUT's node"}, u_stream.engine.error_count, 0);
+    check_value({what, ": errors seen by the DUT's node"}, u_harness.u_stream.engine.error_count,
+                0);
     check_value({what, ": errors seen by the remote"}, u_remote.engine.error_count, 0);
-    check_value({what, ": bit interface errors"}, u_stream.errors, 0);
+    check_value({what, ": bit interface errors"}, u_harness.u_stream.errors, 0);
     check_value({what, ": o_irq clocks"}, irq_high_clocks, 0);
   endtask
 
@@ -630,15 +531,15 @@ module tb_top_gate_traffic;
     rst_n   = 1'b0;
     bus_log = new();
     #1;
-    u_stream.engine.log = bus_log;
+    u_harness.u_stream.engine.log = bus_log;
     u_remote.engine.log = bus_log;
-    u_dut_xcvr.set_delays(DUT_STAGE_NS, DUT_STAGE_NS);
-    u_bus.set_cable(DUT_NODE, DUT_STAGE_NS);
-    u_remote_xcvr.set_delays(REMOTE_STAGE_NS, REMOTE_STAGE_NS);
-    u_bus.set_cable(REMOTE_NODE, REMOTE_STAGE_NS);
-    u_dut_xcvr.set_rx_guard(CLOCK_PERIOD_NS, CLOCK_PERIOD_NS / 2.0);
+    u_harness.set_dut_delays(DUT_STAGE_NS, DUT_STAGE_NS);
+    u_harness.set_dut_cable(DUT_STAGE_NS);
+    u_harness.set_remote_delays(0, REMOTE_STAGE_NS, REMOTE_STAGE_NS);
+    u_harness.set_remote_cable(0, REMOTE_STAGE_NS);
+    u_harness.guard_dut_rxd();
     u_remote.set_ppm(REMOTE_PPM);
-    u_bus.open_trace({outdir, "/tb_top_gate_traffic.vcd"});
+    u_harness.open_trace({outdir, "/tb_top_gate_traffic.vcd"});
     sent_frame = random_frame(1'b1);
     received_frame = random_frame(1'b1);
 
@@ -675,7 +576,7 @@ module tb_top_gate_traffic;
     end
     check_stats("after the frame received", 2, 1, ECHO_EDGE_POSITION, largest_error);
 
-    u_bus.close_trace();
+    u_harness.close_trace();
     if (!bus_log.write({outdir, "/tb_top_gate_traffic.frames"})) begin
       errors++;
       $display("ERROR cannot write the frames file");
@@ -698,16 +599,26 @@ module tb_top_gate_traffic;
   // Assertions
   a_outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {can_tx, tx_point, sample_point, sampled_bit, bit_error, hard_sync, resync, irq, mode}
+      {
+        u_harness.can_tx,
+        u_harness.tx_point,
+        u_harness.sample_point,
+        u_harness.sampled_bit,
+        u_harness.bit_error,
+        u_harness.hard_sync,
+        u_harness.resync,
+        u_harness.irq,
+        u_harness.mode
+      }
   ))
   else $error("an output is unknown");
 
   a_mode_normal :
-  assert property (@(posedge clk) disable iff (!rst_n) mode == MODE_NORMAL)
-  else $error("o_mode %0d, only NORMAL is committed here", mode);
+  assert property (@(posedge clk) disable iff (!rst_n) u_harness.mode == MODE_NORMAL)
+  else $error("o_mode %0d, only NORMAL is committed here", u_harness.mode);
 
   a_hard_sync_resync_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) !(hard_sync && resync))
+  assert property (@(posedge clk) disable iff (!rst_n) !(u_harness.hard_sync && u_harness.resync))
   else $error("o_hard_sync and o_resync together");
 
 endmodule

@@ -1,2 +1,8 @@
 # Glitch within one quantum after hard-sync and resync edges, and glitches that move nothing
+tests/olive_sync/top/olive_sync_tb_can_pkg.sv
 -f rtl/olive_sync/olive_sync.f
+tests/olive_sync/common/olive_sync_tb_spi_master.sv
+tests/olive_sync/top/olive_sync_tb_transceiver.sv
+tests/olive_sync/top/olive_sync_tb_bus.sv
+tests/olive_sync/top/olive_sync_tb_bitstream.sv
+tests/olive_sync/top/olive_sync_tb_harness.sv

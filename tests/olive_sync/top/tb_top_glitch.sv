@@ -69,55 +69,23 @@ module tb_top_glitch;
   logic clk;
   logic rst_n;
   logic can_rx;
-  logic can_tx;
-  logic spi_miso;
-  logic spi_miso_oe;
-  logic tx_point;
-  logic sample_point;
-  logic sampled_bit;
-  logic bit_error;
-  logic hard_sync;
-  logic resync;
-  logic bus_idle;
-  logic hs_enabled;
-  logic irq;
-  logic [1:0] mode;
 
-  olive_sync_top u_dut (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_can_rx      (can_rx),
-      .o_can_tx      (can_tx),
-      .i_spi_sclk    (1'b0),
-      .i_spi_cs_n    (1'b1),
-      .i_spi_mosi    (1'b0),
-      .o_spi_miso    (spi_miso),
-      .o_spi_miso_oe (spi_miso_oe),
-      .i_tx_bit      (1'b1),
-      .i_tx_enable   (1'b0),
-      .o_tx_point    (tx_point),
-      .o_sample_point(sample_point),
-      .o_sampled_bit (sampled_bit),
-      .o_bit_error   (bit_error),
-      .o_hard_sync   (hard_sync),
-      .o_resync      (resync),
-      .o_bus_idle    (bus_idle),
-      .o_hs_enabled  (hs_enabled),
-      .o_irq         (irq),
-      .o_mode        (mode)
+  // The bench drives the receive pin itself; the SPI master and the bus stay idle
+  olive_sync_tb_harness #(
+      .NAME           ("tb_top_glitch"),
+      .WATCHDOG_CLOCKS(WATCHDOG_CLOCKS),
+      .REMOTES        (1)
+  ) u_harness (
+      .o_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_can_rx    (can_rx),
+      .i_tx_bit    (1'b1),
+      .i_tx_enable (1'b0),
+      .o_xcvr_rxd  (),
+      .i_remote_txd(1'b1),
+      .o_remote_rxd(),
+      .o_bus_line  ()
   );
-
-  initial begin
-    clk = 1'b0;
-    forever #(CLOCK_PERIOD_NS / 2.0) clk = ~clk;
-  end
-
-  int watchdog_clocks;
-  initial watchdog_clocks = 0;
-  always @(posedge clk) begin
-    watchdog_clocks++;
-    if (watchdog_clocks > WATCHDOG_CLOCKS) $fatal(1, "tb_top_glitch: watchdog expired");
-  end
 
   int errors;
   int cases;
@@ -150,12 +118,12 @@ module tb_top_glitch;
     if (recording && rst_n) begin
       longint now_index;
       now_index = edge_index($realtime);
-      if (sample_point) begin
+      if (u_harness.sample_point) begin
         sample_edges.push_back(now_index);
-        sample_values.push_back(sampled_bit);
+        sample_values.push_back(u_harness.sampled_bit);
       end
-      if (hard_sync) hard_sync_edges.push_back(now_index);
-      if (resync) resync_edges.push_back(now_index);
+      if (u_harness.hard_sync) hard_sync_edges.push_back(now_index);
+      if (u_harness.resync) resync_edges.push_back(now_index);
     end
   end
 
@@ -567,15 +535,15 @@ module tb_top_glitch;
 
   // Assertions
   a_no_bit_error :
-  assert property (@(posedge clk) disable iff (!rst_n) !bit_error)
+  assert property (@(posedge clk) disable iff (!rst_n) !u_harness.bit_error)
   else $error("o_bit_error without transmission");
 
   a_can_tx_recessive :
-  assert property (@(posedge clk) disable iff (!rst_n) can_tx)
+  assert property (@(posedge clk) disable iff (!rst_n) u_harness.can_tx)
   else $error("o_can_tx dominant without transmission");
 
   a_sync_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) !(hard_sync && resync))
+  assert property (@(posedge clk) disable iff (!rst_n) !(u_harness.hard_sync && u_harness.resync))
   else $error("o_hard_sync and o_resync together");
 
 endmodule

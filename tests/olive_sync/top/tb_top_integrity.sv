@@ -5,13 +5,9 @@
 module tb_top_integrity;
   import olive_sync_pkg::*;
 
-  localparam real HALF_CLK_NS = 12.5;
   localparam int CLK_NS = 25;
   localparam int RESET_CLOCKS = 6;
   localparam longint WATCHDOG_CLOCKS = 20_000_000;
-  localparam int NODES = 2;
-  localparam int REMOTE_NODE = 0;
-  localparam int DUT_NODE = 1;
   localparam int CABLE_NS = 40;
   localparam int IDLE_WAIT_LIMIT = 2_000_000;
   localparam int BUS_IDLE_MARGIN_BITS = 12;
@@ -90,80 +86,26 @@ module tb_top_integrity;
   logic rst_n;
   logic remote_line;
   logic can_rx;
-  logic can_tx;
-  logic bus_line;
-  logic [NODES-1:0] bus_tx;
-  logic [NODES-1:0] bus_rx;
-  logic spi_sclk;
-  logic spi_cs_n;
-  logic spi_mosi;
-  logic spi_miso;
-  logic spi_miso_oe;
   logic tx_bit;
   logic tx_enable;
-  logic tx_point;
-  logic sample_point;
-  logic sampled_bit;
-  logic bit_error;
-  logic hard_sync;
-  logic resync;
-  logic bus_idle;
-  logic hs_enabled;
-  logic irq;
-  logic [1:0] mode;
 
-  initial begin
-    // rising edges at 12.5 ns + k x 25 ns, away from the whole-nanosecond stimulus edges
-    clk = 1'b0;
-    #(HALF_CLK_NS * 1ns);
-    clk = 1'b1;
-    forever #(HALF_CLK_NS * 1ns) clk = ~clk;
-  end
-
-  assign bus_tx[REMOTE_NODE] = remote_line;
-  assign bus_tx[DUT_NODE] = can_tx;
-  assign can_rx = bus_rx[DUT_NODE];
-
-  olive_sync_top u_dut (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_can_rx      (can_rx),
-      .o_can_tx      (can_tx),
-      .i_spi_sclk    (spi_sclk),
-      .i_spi_cs_n    (spi_cs_n),
-      .i_spi_mosi    (spi_mosi),
-      .o_spi_miso    (spi_miso),
-      .o_spi_miso_oe (spi_miso_oe),
-      .i_tx_bit      (tx_bit),
-      .i_tx_enable   (tx_enable),
-      .o_tx_point    (tx_point),
-      .o_sample_point(sample_point),
-      .o_sampled_bit (sampled_bit),
-      .o_bit_error   (bit_error),
-      .o_hard_sync   (hard_sync),
-      .o_resync      (resync),
-      .o_bus_idle    (bus_idle),
-      .o_hs_enabled  (hs_enabled),
-      .o_irq         (irq),
-      .o_mode        (mode)
-  );
-
-  olive_sync_tb_spi_master u_spi (
-      .o_sclk(spi_sclk),
-      .o_cs_n(spi_cs_n),
-      .o_mosi(spi_mosi),
-      .i_miso(spi_miso)
+  olive_sync_tb_harness #(
+      .NAME           ("tb_top_integrity"),
+      .WATCHDOG_CLOCKS(WATCHDOG_CLOCKS),
+      .REMOTES        (1)
+  ) u_harness (
+      .o_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_can_rx    (can_rx),
+      .i_tx_bit    (tx_bit),
+      .i_tx_enable (tx_enable),
+      .o_xcvr_rxd  (can_rx),
+      .i_remote_txd(remote_line),
+      .o_remote_rxd(),
+      .o_bus_line  ()
   );
 
   olive_sync_tb_bit_driver u_remote (.o_line(remote_line));
-
-  olive_sync_tb_bus #(
-      .NODES(NODES)
-  ) u_bus (
-      .i_tx  (bus_tx),
-      .o_rx  (bus_rx),
-      .o_line(bus_line)
-  );
 
   // ---------------------------------------------------------------------------------------------
   // Bookkeeping
@@ -200,7 +142,7 @@ module tb_top_integrity;
   always @(posedge clk) cycle++;
 
   always @(negedge clk) begin
-    if (sample_point === 1'b1) begin
+    if (u_harness.sample_point === 1'b1) begin
       sample_points++;
       // The bit-stream layer presents the next bit in the clock after the sample point
       if (node_transmit) begin
@@ -212,55 +154,33 @@ module tb_top_integrity;
         tx_enable = 1'b0;
       end
     end
-    if (can_tx === 1'b0) dominant_clocks++;
+    if (u_harness.can_tx === 1'b0) dominant_clocks++;
     if (watch_release) begin
-      if ((bus_idle === 1'b1) && (first_idle_cycle < 0)) first_idle_cycle = cycle;
-      if ((can_tx === 1'b0) && (first_dominant_cycle < 0)) first_dominant_cycle = cycle;
+      if ((u_harness.bus_idle === 1'b1) && (first_idle_cycle < 0)) first_idle_cycle = cycle;
+      if ((u_harness.can_tx === 1'b0) && (first_dominant_cycle < 0)) first_dominant_cycle = cycle;
     end
     if (hold_on && (cycle >= hold_from)) begin
       hold_clocks++;
-      if (can_tx !== 1'b1) begin
+      if (u_harness.can_tx !== 1'b1) begin
         hold_violations++;
         if (hold_violations <= 5) begin
           check(1'b0, $sformatf(
-                "o_can_tx %b while fail-silent (hold from clock %0d)", can_tx, hold_from));
+                "o_can_tx %b while fail-silent (hold from clock %0d)", u_harness.can_tx, hold_from
+                ));
         end
       end
     end
   end
 
   // ---------------------------------------------------------------------------------------------
-  // SPI access; with CRC on, every read checks the CRC the node returns
+  // SPI access (the harness's); with CRC frames on, every read checks the CRC the node returns
   // ---------------------------------------------------------------------------------------------
-  bit crc_on;
-  int crc_reads_checked;
-
-  task automatic spi_write(input logic [6:0] addr, input int num_bytes, input logic [63:0] data);
-    @(negedge clk);
-    if (crc_on) u_spi.write_regs_crc(addr, num_bytes, data);
-    else u_spi.write_regs(addr, num_bytes, data);
-  endtask
-
-  task automatic spi_read(input logic [6:0] addr, input int num_bytes, output logic [63:0] data);
-    bit crc_ok;
-    @(negedge clk);
-    if (crc_on) begin
-      u_spi.read_regs_crc(addr, num_bytes, data, crc_ok);
-      crc_reads_checked++;
-      check(crc_ok, $sformatf("CRC of the read of 0x%02h, %0d bytes", addr, num_bytes));
-    end else begin
-      u_spi.read_regs(addr, num_bytes, data);
-    end
-  endtask
-
   task automatic write_reg(input logic [6:0] addr, input logic [7:0] value);
-    spi_write(addr, 1, {56'h0, value});
+    u_harness.write_reg(addr, value);
   endtask
 
   task automatic read_reg(input logic [6:0] addr, output logic [7:0] value);
-    logic [63:0] data;
-    spi_read(addr, 1, data);
-    value = data[7:0];
+    u_harness.read_reg(addr, value);
   endtask
 
   task automatic expect_reg(input logic [6:0] addr, input logic [7:0] expected,
@@ -292,7 +212,7 @@ module tb_top_integrity;
   task automatic expect_set(input logic [6:0] addr, input timing_t timing,
                             input mode_cfg_t mode_cfg, input string what);
     logic [63:0] data;
-    spi_read(addr, SHADOW_FIELDS, data);
+    u_harness.spi_read(addr, SHADOW_FIELDS, data);
     check(data[55:0] == shadow_bytes(timing, mode_cfg), $sformatf(
           "%s: 0x%02h.. reads 0x%014h, expected 0x%014h",
           what,
@@ -314,8 +234,8 @@ module tb_top_integrity;
     node_transmit = 1'b0;
     hold_on = 1'b0;
     wait_clocks(RESET_CLOCKS);
-    rst_n  = 1'b1;
-    crc_on = 1'b0;
+    rst_n = 1'b1;
+    u_harness.set_crc_frames(1'b0);
     wait_clocks(4);
   endtask
 
@@ -323,11 +243,11 @@ module tb_top_integrity;
   task automatic wait_idle(input int bit_clocks, input int extra_bits);
     int waited;
     waited = 0;
-    while ((bus_idle !== 1'b1) && (waited < IDLE_WAIT_LIMIT)) begin
+    while ((u_harness.bus_idle !== 1'b1) && (waited < IDLE_WAIT_LIMIT)) begin
       @(negedge clk);
       waited++;
     end
-    check(bus_idle === 1'b1, "the bus goes idle");
+    check(u_harness.bus_idle === 1'b1, "the bus goes idle");
     wait_clocks(extra_bits * bit_clocks);
   endtask
 
@@ -371,10 +291,10 @@ module tb_top_integrity;
       @(negedge clk);
       waited++;
       case (event_kind)
-        EV_SAMPLE_POINT: seen = (sample_point === 1'b1);
-        EV_HARD_SYNC: seen = (hard_sync === 1'b1);
-        EV_TX_POINT: seen = (tx_point === 1'b1);
-        default: seen = (can_tx === 1'b0);
+        EV_SAMPLE_POINT: seen = (u_harness.sample_point === 1'b1);
+        EV_HARD_SYNC: seen = (u_harness.hard_sync === 1'b1);
+        EV_TX_POINT: seen = (u_harness.tx_point === 1'b1);
+        default: seen = (u_harness.can_tx === 1'b0);
       endcase
     end while (!seen && (waited < limit));
     check(seen, $sformatf(
@@ -400,56 +320,56 @@ module tb_top_integrity;
   task automatic inject(input int target, input int bit_index);
     case (target)
       T_ACTIVE: begin
-        inject_timing = u_dut.u_cfg.active_r;
+        inject_timing = u_harness.u_dut.u_cfg.active_r;
         inject_timing[bit_index] = !inject_timing[bit_index];
-        force u_dut.u_cfg.active_r = inject_timing;
+        force u_harness.u_dut.u_cfg.active_r = inject_timing;
       end
       T_ACTIVE_MODE: begin
-        inject_mode = u_dut.u_cfg.active_mode_r;
+        inject_mode = u_harness.u_dut.u_cfg.active_mode_r;
         inject_mode[bit_index] = !inject_mode[bit_index];
-        force u_dut.u_cfg.active_mode_r = inject_mode;
+        force u_harness.u_dut.u_cfg.active_mode_r = inject_mode;
       end
       T_FIELD_PARITY: begin
-        inject_parity = u_dut.u_cfg.field_parity_r;
+        inject_parity = u_harness.u_dut.u_cfg.field_parity_r;
         inject_parity[bit_index] = !inject_parity[bit_index];
-        force u_dut.u_cfg.field_parity_r = inject_parity;
+        force u_harness.u_dut.u_cfg.field_parity_r = inject_parity;
       end
       T_DERIVED: begin
-        inject_derived = u_dut.u_cfg.derived_r;
+        inject_derived = u_harness.u_dut.u_cfg.derived_r;
         inject_derived[bit_index] = !inject_derived[bit_index];
-        force u_dut.u_cfg.derived_r = inject_derived;
+        force u_harness.u_dut.u_cfg.derived_r = inject_derived;
       end
       T_DERIVED_PARITY: begin
-        inject_derived_parity = u_dut.u_cfg.derived_parity_r;
+        inject_derived_parity = u_harness.u_dut.u_cfg.derived_parity_r;
         inject_derived_parity[bit_index] = !inject_derived_parity[bit_index];
-        force u_dut.u_cfg.derived_parity_r = inject_derived_parity;
+        force u_harness.u_dut.u_cfg.derived_parity_r = inject_derived_parity;
       end
       T_SHADOW: begin
-        inject_timing = u_dut.u_regs.shadow_r;
+        inject_timing = u_harness.u_dut.u_regs.shadow_r;
         inject_timing[bit_index] = !inject_timing[bit_index];
-        force u_dut.u_regs.shadow_r = inject_timing;
+        force u_harness.u_dut.u_regs.shadow_r = inject_timing;
       end
       T_SHADOW_MODE: begin
-        inject_mode = u_dut.u_regs.shadow_mode_r;
+        inject_mode = u_harness.u_dut.u_regs.shadow_mode_r;
         inject_mode[bit_index] = !inject_mode[bit_index];
-        force u_dut.u_regs.shadow_mode_r = inject_mode;
+        force u_harness.u_dut.u_regs.shadow_mode_r = inject_mode;
       end
       default: begin
-        inject_parity = u_dut.u_regs.shadow_parity_r;
+        inject_parity = u_harness.u_dut.u_regs.shadow_parity_r;
         inject_parity[bit_index] = !inject_parity[bit_index];
-        force u_dut.u_regs.shadow_parity_r = inject_parity;
+        force u_harness.u_dut.u_regs.shadow_parity_r = inject_parity;
       end
     endcase
     @(negedge clk);
     case (target)
-      T_ACTIVE: release u_dut.u_cfg.active_r;
-      T_ACTIVE_MODE: release u_dut.u_cfg.active_mode_r;
-      T_FIELD_PARITY: release u_dut.u_cfg.field_parity_r;
-      T_DERIVED: release u_dut.u_cfg.derived_r;
-      T_DERIVED_PARITY: release u_dut.u_cfg.derived_parity_r;
-      T_SHADOW: release u_dut.u_regs.shadow_r;
-      T_SHADOW_MODE: release u_dut.u_regs.shadow_mode_r;
-      default: release u_dut.u_regs.shadow_parity_r;
+      T_ACTIVE: release u_harness.u_dut.u_cfg.active_r;
+      T_ACTIVE_MODE: release u_harness.u_dut.u_cfg.active_mode_r;
+      T_FIELD_PARITY: release u_harness.u_dut.u_cfg.field_parity_r;
+      T_DERIVED: release u_harness.u_dut.u_cfg.derived_r;
+      T_DERIVED_PARITY: release u_harness.u_dut.u_cfg.derived_parity_r;
+      T_SHADOW: release u_harness.u_dut.u_regs.shadow_r;
+      T_SHADOW_MODE: release u_harness.u_dut.u_regs.shadow_mode_r;
+      default: release u_harness.u_dut.u_regs.shadow_parity_r;
     endcase
   endtask
 
@@ -518,8 +438,8 @@ module tb_top_integrity;
     section = $sformatf("fault %s bit %0d", TARGET_NAMES[target], bit_index);
     if (verbose) $display("INFO clock %0d: %s", cycle, section);
     wait_idle(DEFAULT_BIT_CLOCKS, 1);
-    spi_write(ADDR_FLAGS, 4, {32'h0, FAULT_FLAG, ALL_FLAGS, 8'h00, ALL_FLAGS});
-    check(irq === 1'b0, "o_irq low before the upset");
+    u_harness.spi_write(ADDR_FLAGS, 4, {32'h0, FAULT_FLAG, ALL_FLAGS, 8'h00, ALL_FLAGS});
+    check(u_harness.irq === 1'b0, "o_irq low before the upset");
     dominant_before = dominant_clocks;
     fork
       if (trigger == IN_FRAME) remote_frame(FRAME_PAYLOAD_BITS, FRAME_TAIL_BITS);
@@ -531,7 +451,7 @@ module tb_top_integrity;
             wait_strobe(1'b1);
             node_transmit = 1'b1;
             repeat (int'($urandom_range(3, 8))) wait_strobe(1'b0);
-            while (sampled_bit !== 1'b0) wait_strobe(1'b0);
+            while (u_harness.sampled_bit !== 1'b0) wait_strobe(1'b0);
             wait_clocks(int'($urandom_range(1, DEFAULT_BIT_CLOCKS)));
           end
           LATE_IN_BIT: begin
@@ -547,7 +467,7 @@ module tb_top_integrity;
         endcase
         faults_injected++;
         if (dominant_clocks > dominant_before) faults_in_transmission++;
-        recoverable = samples_go_on || (bus_idle === 1'b1);
+        recoverable = samples_go_on || (u_harness.bus_idle === 1'b1);
         inject_cycle = cycle;
         samples_at_inject = sample_points;
         hold_from = inject_cycle + 2;
@@ -555,11 +475,16 @@ module tb_top_integrity;
         if (verbose) $display("INFO clock %0d: upset", cycle);
         inject(target, bit_index);
         // Now in clock f + 1: the flag is not yet readable; from f + 2 it raises o_irq
-        check(irq === 1'b0, "o_irq low in the clock after the upset");
+        check(u_harness.irq === 1'b0, "o_irq low in the clock after the upset");
         @(negedge clk);
-        check(irq === 1'b1, "o_irq high from the second clock after the upset");
-        check(mode === fault_mode(target, bit_index), $sformatf(
-              "o_mode %0d after the upset, expected %0d", mode, fault_mode(target, bit_index)));
+        check(u_harness.irq === 1'b1, "o_irq high from the second clock after the upset");
+        check(u_harness.mode === fault_mode(target, bit_index), $sformatf(
+              "o_mode %0d after the upset, expected %0d",
+              u_harness.mode,
+              fault_mode(
+                  target, bit_index
+              )
+              ));
       end
     join
     // Reception runs on where the corrupted timing reaches its sample clock
@@ -574,12 +499,12 @@ module tb_top_integrity;
     // The flag rises once per fault: cleared, it stays clear while the mismatch persists
     write_reg(ADDR_FLAGS2, ALL_FLAGS);
     wait_clocks(4);
-    check(irq === 1'b0, "o_irq low after clearing CONFIG_FAULT");
+    check(u_harness.irq === 1'b0, "o_irq low after clearing CONFIG_FAULT");
     expect_reg(ADDR_FLAGS2, 8'h00, FLAGS2_INTEGRITY, "CONFIG_FAULT stays clear, fault present");
     expect_reg(ADDR_STATUS2, 8'h01, 8'h01, "still fail-silent after the clear");
     // Recovery: rewrite the shadow; the commit follows at the idle bit boundary
-    spi_write(ADDR_SHADOW_PRESCALER, SHADOW_FIELDS, {
-              8'h0, shadow_bytes(DEFAULT_TIMING, MODE_CFG_RESET)});
+    u_harness.spi_write(ADDR_SHADOW_PRESCALER, SHADOW_FIELDS, {
+                        8'h0, shadow_bytes(DEFAULT_TIMING, MODE_CFG_RESET)});
     if (recoverable) begin
       // From here the hold lasts until the commit, which needs an idle bus: the first dominant
       // clock of o_can_tx must come after o_bus_idle
@@ -592,7 +517,7 @@ module tb_top_integrity;
       expect_reg(ADDR_STATUS2, 8'h00, 8'h01, "FAIL_SILENT cleared by the accepted commit");
       expect_reg(ADDR_FLAGS, COMMITTED_FLAG, COMMITTED_FLAG | REFUSED_FLAG, "commit accepted");
       expect_set(ADDR_ACTIVE_PRESCALER, DEFAULT_TIMING, MODE_CFG_RESET, "active set recovered");
-      check(mode === 2'd0, "o_mode NORMAL again");
+      check(u_harness.mode === 2'd0, "o_mode NORMAL again");
       recovered_by_commit++;
       wait_clocks(4 * DEFAULT_BIT_CLOCKS);
       watch_release = 1'b0;
@@ -606,7 +531,7 @@ module tb_top_integrity;
           ));
     end else begin
       wait_clocks(UNRECOVERABLE_WAIT_BITS * DEFAULT_BIT_CLOCKS);
-      check(bus_idle !== 1'b1, "the bus never reads idle without sample points");
+      check(u_harness.bus_idle !== 1'b1, "the bus never reads idle without sample points");
       expect_reg(ADDR_STATUS, STATUS_PENDING_BIT, STATUS_PENDING_BIT, "no commit without samples");
       expect_reg(ADDR_STATUS2, 8'h01, 8'h01, "still fail-silent without a commit");
       hold_on = 1'b0;
@@ -636,7 +561,7 @@ module tb_top_integrity;
     logic [63:0] data;
     section = $sformatf("fault %s bit %0d", TARGET_NAMES[target], bit_index);
     wait_idle(DEFAULT_BIT_CLOCKS, 1);
-    spi_write(ADDR_FLAGS, 4, {32'h0, FAULT_FLAG, ALL_FLAGS, 8'h00, ALL_FLAGS});
+    u_harness.spi_write(ADDR_FLAGS, 4, {32'h0, FAULT_FLAG, ALL_FLAGS, 8'h00, ALL_FLAGS});
     // The register address of the field that lost its parity, then another one to rewrite
     case (target)
       T_SHADOW: field = (SHADOW_FIELDS - 3) - bit_index / FIELD_W;
@@ -654,7 +579,7 @@ module tb_top_integrity;
         @(negedge clk);
         inject(target, bit_index);
         wait_clocks(2);
-        check(irq === 1'b0, "o_irq stays low after a shadow upset");
+        check(u_harness.irq === 1'b0, "o_irq stays low after a shadow upset");
       end
     join
     node_transmit = 1'b0;
@@ -675,8 +600,8 @@ module tb_top_integrity;
     shadow_faults_refused++;
     expect_set(ADDR_ACTIVE_PRESCALER, DEFAULT_TIMING, MODE_CFG_RESET, "active set unchanged");
     // The whole set rewritten carries good parity again
-    spi_write(ADDR_FLAGS, 1, {56'h0, ALL_FLAGS});
-    spi_write(ADDR_SHADOW_PRESCALER, SHADOW_FIELDS, data);
+    u_harness.spi_write(ADDR_FLAGS, 1, {56'h0, ALL_FLAGS});
+    u_harness.spi_write(ADDR_SHADOW_PRESCALER, SHADOW_FIELDS, data);
     expect_reg(ADDR_STATUS, STATUS_VALID_BIT, STATUS_VALID_BIT, "SHADOW_VALID after the rewrite");
     wait_commit(DEFAULT_BIT_CLOCKS, 200 * DEFAULT_BIT_CLOCKS, committed);
     check(committed, "the rewritten shadow commits");
@@ -738,7 +663,8 @@ module tb_top_integrity;
     shadow_set = DEFAULT_TIMING;
     shadow_set.prescaler = 8'd4;
     lock_bit_clocks = (1 + DEFAULT_PROP_SEG + DEFAULT_PHASE_SEG1 + DEFAULT_PHASE_SEG2) * 4;
-    spi_write(ADDR_CONTROL, 7, {8'h0, 8'h04, 8'h02, 8'h00, 8'h10, 8'h00, 8'h00, CONTROL_LOCK_BIT});
+    u_harness.spi_write(ADDR_CONTROL, 7, {
+                        8'h0, 8'h04, 8'h02, 8'h00, 8'h10, 8'h00, 8'h00, CONTROL_LOCK_BIT});
     expect_reg(ADDR_CONTROL, CONTROL_LOCK_BIT, ALL_FLAGS, "LOCK reads back");
     expect_reg(ADDR_IRQ_MASK, 8'h10, ALL_FLAGS, "IRQ_MASK written with the lock");
     expect_reg(ADDR_IRQ_MASK2, LOCKED_FLAG, ALL_FLAGS, "IRQ_MASK2 written with the lock");
@@ -747,8 +673,8 @@ module tb_top_integrity;
     wait_commit(DEFAULT_BIT_CLOCKS, 200 * DEFAULT_BIT_CLOCKS, committed);
     check(committed, "the shadow written with the lock commits");
     expect_set(ADDR_ACTIVE_PRESCALER, shadow_set, MODE_CFG_RESET, "set written with the lock");
-    check(irq === 1'b1, "o_irq on CONFIG_COMMITTED");
-    spi_write(ADDR_FLAGS, 1, {56'h0, ALL_FLAGS});
+    check(u_harness.irq === 1'b1, "o_irq on CONFIG_COMMITTED");
+    u_harness.spi_write(ADDR_FLAGS, 1, {56'h0, ALL_FLAGS});
     u_remote.set_bit_time_ns(real'(lock_bit_clocks * CLK_NS));
     locked_writes = 0;
     // A new timing set in the middle of a frame is ignored
@@ -756,13 +682,14 @@ module tb_top_integrity;
       remote_frame(3 * FRAME_PAYLOAD_BITS, FRAME_TAIL_BITS);
       begin
         wait_clocks(6 * lock_bit_clocks);
-        spi_write(ADDR_SHADOW_PRESCALER, 5, {16'h0, shadow_bytes(LOCKED_SET, MODE_CFG_RESET)});
+        u_harness.spi_write(ADDR_SHADOW_PRESCALER, 5, {
+                            16'h0, shadow_bytes(LOCKED_SET, MODE_CFG_RESET)});
         locked_writes++;
-        check(bus_idle !== 1'b1, "the locked write lands in the frame");
+        check(u_harness.bus_idle !== 1'b1, "the locked write lands in the frame");
       end
     join
     wait_clocks(4);
-    check(irq === 1'b1, "o_irq on LOCKED_WRITE");
+    check(u_harness.irq === 1'b1, "o_irq on LOCKED_WRITE");
     expect_reg(ADDR_FLAGS2, LOCKED_FLAG, ALL_FLAGS, "LOCKED_WRITE after the mid-frame write");
     expect_reg(ADDR_LOCKED_WRITE_COUNT, 8'(locked_writes), ALL_FLAGS, "LOCKED_WRITE_COUNT");
     expect_reg(ADDR_STATUS, 8'h00, STATUS_PENDING_BIT, "nothing pending after a locked write");
@@ -771,7 +698,8 @@ module tb_top_integrity;
     expect_set(ADDR_ACTIVE_PRESCALER, shadow_set, MODE_CFG_RESET, "active after 11 idle bits");
     expect_reg(ADDR_FLAGS, 8'h00, COMMITTED_FLAG | REFUSED_FLAG, "no commit after a locked write");
     // The same after idle, every byte of the shadow range alone, and the masks
-    spi_write(ADDR_SHADOW_PRESCALER, 5, {16'h0, shadow_bytes(LOCKED_SET, MODE_CFG_RESET)});
+    u_harness.spi_write(ADDR_SHADOW_PRESCALER, 5, {16'h0, shadow_bytes(LOCKED_SET, MODE_CFG_RESET)
+                        });
     locked_writes++;
     for (int field = 0; field < SHADOW_FIELDS; field++) begin
       write_reg(ADDR_SHADOW_PRESCALER + 7'(field), 8'h01);
@@ -789,12 +717,12 @@ module tb_top_integrity;
     expect_reg(ADDR_STATUS, 8'h00, STATUS_PENDING_BIT, "nothing pending while locked");
     // The unlocked bytes of a frame are applied: FLAGS cleared; the LOCKED_WRITE event of the
     // same frame wins over the clearing write to FLAGS2
-    spi_write(ADDR_FLAGS, 1, {56'h0, ALL_FLAGS});
+    u_harness.spi_write(ADDR_FLAGS, 1, {56'h0, ALL_FLAGS});
     @(negedge clk);
-    u_spi.frame_bits({8'h80 | 8'(ADDR_FLAGS), 4'h5, 116'h0}, 12, miso_bits);
+    u_harness.u_spi.frame_bits({8'h80 | 8'(ADDR_FLAGS), 4'h5, 116'h0}, 12, miso_bits);
     expect_reg(ADDR_FLAGS, DROPPED_FLAG, DROPPED_FLAG, "a dropped frame sets SPI_DROPPED");
     expect_reg(ADDR_LOCKED_WRITE_COUNT, 8'(locked_writes), ALL_FLAGS, "a dropped frame: no count");
-    spi_write(ADDR_FLAGS, 4, {32'h0, 8'h0F, ALL_FLAGS, 8'h7F, ALL_FLAGS});
+    u_harness.spi_write(ADDR_FLAGS, 4, {32'h0, 8'h0F, ALL_FLAGS, 8'h7F, ALL_FLAGS});
     locked_writes++;
     expect_reg(ADDR_FLAGS, 8'h00, ALL_FLAGS, "FLAGS cleared by a frame with locked bytes");
     expect_reg(ADDR_FLAGS2, LOCKED_FLAG, ALL_FLAGS, "the locked write of the frame wins");
@@ -803,7 +731,7 @@ module tb_top_integrity;
     write_reg(ADDR_FLAGS2, ALL_FLAGS);
     expect_reg(ADDR_FLAGS2, 8'h00, ALL_FLAGS, "FLAGS2 cleared while locked");
     wait_clocks(4);
-    check(irq === 1'b0, "o_irq low after the flags are cleared");
+    check(u_harness.irq === 1'b0, "o_irq low after the flags are cleared");
     // Writing 0 to LOCK does nothing; CLEAR_COUNTERS works while locked
     write_reg(ADDR_CONTROL, 8'h00);
     expect_reg(ADDR_CONTROL, CONTROL_LOCK_BIT, ALL_FLAGS, "LOCK stays after writing 0");
@@ -815,7 +743,8 @@ module tb_top_integrity;
     apply_reset();
     u_remote.set_bit_time_ns(real'(DEFAULT_BIT_CLOCKS * CLK_NS));
     expect_reg(ADDR_CONTROL, 8'h00, ALL_FLAGS, "reset clears LOCK");
-    spi_write(ADDR_SHADOW_PRESCALER, 5, {16'h0, shadow_bytes(LOCKED_SET, MODE_CFG_RESET)});
+    u_harness.spi_write(ADDR_SHADOW_PRESCALER, 5, {16'h0, shadow_bytes(LOCKED_SET, MODE_CFG_RESET)
+                        });
     wait_commit(DEFAULT_BIT_CLOCKS, 200 * DEFAULT_BIT_CLOCKS, committed);
     check(committed, "the set commits after reset");
     expect_set(ADDR_ACTIVE_PRESCALER, LOCKED_SET, MODE_CFG_RESET, "active set after unlock");
@@ -834,9 +763,9 @@ module tb_top_integrity;
   function automatic logic [7:0] crc_over(input logic [7:0] cmd, input int num_bytes,
                                           input logic [63:0] data);
     logic [7:0] crc;
-    crc = u_spi.crc8_byte(u_spi.CRC8_INIT, cmd);
+    crc = u_harness.u_spi.crc8_byte(u_harness.u_spi.CRC8_INIT, cmd);
     for (int byte_index = 0; byte_index < num_bytes; byte_index++) begin
-      crc = u_spi.crc8_byte(crc, data[8*byte_index+:8]);
+      crc = u_harness.u_spi.crc8_byte(crc, data[8*byte_index+:8]);
     end
     return crc;
   endfunction
@@ -864,9 +793,9 @@ module tb_top_integrity;
       end
       return 2;
     end
-    crc = u_spi.CRC8_INIT;
+    crc = u_harness.u_spi.CRC8_INIT;
     for (int byte_index = 0; byte_index < count; byte_index++) begin
-      crc = u_spi.crc8_byte(crc, frame_bytes[byte_index]);
+      crc = u_harness.u_spi.crc8_byte(crc, frame_bytes[byte_index]);
     end
     if (crc != 8'h00) return 1;
     if ((count - 2 < 1) || (count - 2 > DEFAULT_SPI_MAX_BYTES)) return 2;
@@ -882,7 +811,7 @@ module tb_top_integrity;
     if (outcome == 1) crc_errors_expected++;
     if (outcome == 2) crc_drops_expected++;
     @(negedge clk);
-    u_spi.write_frame_crc(addr, num_bytes, data, flip_bit, sent_bytes);
+    u_harness.u_spi.write_frame_crc(addr, num_bytes, data, flip_bit, sent_bytes);
   endtask
 
   task automatic test_crc();
@@ -912,21 +841,22 @@ module tb_top_integrity;
     write_reg(ADDR_IRQ_MASK2, CRC_ERROR_FLAG);
     // The write that turns CRC on is checked by the rule at its start: plain
     write_reg(ADDR_CONTROL, CONTROL_CRC_BIT);
-    crc_on = 1'b1;
+    u_harness.set_crc_frames(1'b1);
     expect_reg(ADDR_CONTROL, CONTROL_CRC_BIT, ALL_FLAGS, "SPI_CRC_EN reads back");
     // The specification's worked example: read ID, LEN 1, returns 5C and CRC 44
     @(negedge clk);
-    u_spi.read_frame_crc(ADDR_ID, 8'd1, 2, data, crc_byte, crc_ok);
+    u_harness.u_spi.read_frame_crc(ADDR_ID, 8'd1, 2, data, crc_byte, crc_ok);
     check((data[7:0] == ID_VALUE) && (crc_byte == 8'h44) && crc_ok, $sformatf(
           "read ID with CRC gives %02h %02h, expected 5C 44", data[7:0], crc_byte));
     // Configure the node over CRC frames
-    spi_write(ADDR_SHADOW_PRESCALER, SHADOW_FIELDS, {8'h0, shadow_bytes(CRC_SET, MODE_CFG_RESET)});
+    u_harness.spi_write(ADDR_SHADOW_PRESCALER, SHADOW_FIELDS, {
+                        8'h0, shadow_bytes(CRC_SET, MODE_CFG_RESET)});
     wait_commit(DEFAULT_BIT_CLOCKS, 200 * DEFAULT_BIT_CLOCKS, committed);
     check(committed, "the set written with CRC commits");
     expect_set(ADDR_ACTIVE_PRESCALER, CRC_SET, MODE_CFG_RESET, "active set written with CRC");
     expect_set(ADDR_SHADOW_PRESCALER, CRC_SET, MODE_CFG_RESET, "shadow written with CRC");
     crc_bit_clocks = (1 + 9 + 5 + 4) * 4;
-    spi_write(ADDR_FLAGS, 1, {56'h0, ALL_FLAGS});
+    u_harness.spi_write(ADDR_FLAGS, 1, {56'h0, ALL_FLAGS});
     // Every single-bit error of a shadow write, then every cut
     crc_corrupted_frames = 0;
     crc_errors_expected = 0;
@@ -943,11 +873,11 @@ module tb_top_integrity;
     // A frame without CRC is read as one whose last byte is the CRC
     value = crc_over(8'h80 | 8'(ADDR_SHADOW_PRESCALER), 0, '0) ^ 8'h5A;
     @(negedge clk);
-    u_spi.write_regs(ADDR_SHADOW_PRESCALER, 1, {56'h0, value});
+    u_harness.u_spi.write_regs(ADDR_SHADOW_PRESCALER, 1, {56'h0, value});
     crc_corrupted_frames++;
     crc_errors_expected++;
     wait_clocks(BUS_IDLE_MARGIN_BITS * crc_bit_clocks);
-    check(irq === 1'b1, "o_irq on SPI_CRC_ERROR");
+    check(u_harness.irq === 1'b1, "o_irq on SPI_CRC_ERROR");
     expect_reg(ADDR_FLAGS2, CRC_ERROR_FLAG, ALL_FLAGS, "SPI_CRC_ERROR flag");
     expect_reg(ADDR_SPI_CRC_ERROR_COUNT, 8'(crc_errors_expected), ALL_FLAGS, "CRC error count");
     expect_reg(ADDR_SPI_DROP_COUNT, 8'(crc_drops_expected), ALL_FLAGS, "drop count");
@@ -959,17 +889,18 @@ module tb_top_integrity;
              crc_corrupted_frames, crc_errors_expected, crc_drops_expected);
     write_reg(ADDR_FLAGS2, ALL_FLAGS);
     wait_clocks(4);
-    check(irq === 1'b0, "o_irq low after clearing SPI_CRC_ERROR");
+    check(u_harness.irq === 1'b0, "o_irq low after clearing SPI_CRC_ERROR");
     // CRC off again: the frame that clears the bit is still a CRC frame; the next is plain
     write_reg(ADDR_CONTROL, 8'h00);
-    crc_on = 1'b0;
+    u_harness.set_crc_frames(1'b0);
     expect_reg(ADDR_CONTROL, 8'h00, ALL_FLAGS, "SPI_CRC_EN cleared");
-    spi_write(ADDR_SHADOW_PRESCALER, 5, {16'h0, shadow_bytes(DEFAULT_TIMING, MODE_CFG_RESET)});
+    u_harness.spi_write(ADDR_SHADOW_PRESCALER, 5, {
+                        16'h0, shadow_bytes(DEFAULT_TIMING, MODE_CFG_RESET)});
     wait_commit(crc_bit_clocks, 200 * crc_bit_clocks, committed);
     check(committed, "a plain write commits with CRC off");
     expect_set(ADDR_ACTIVE_PRESCALER, DEFAULT_TIMING, MODE_CFG_RESET, "plain write after CRC off");
     expect_reg(ADDR_SPI_CRC_ERROR_COUNT, 8'(crc_errors_expected), ALL_FLAGS, "no new CRC error");
-    $display("FIGURE tb_top_integrity crc_reads_checked=%0d", crc_reads_checked);
+    $display("FIGURE tb_top_integrity crc_reads_checked=%0d", u_harness.crc_reads_checked);
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -980,7 +911,7 @@ module tb_top_integrity;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     verbose = $test$plusargs("verbose");
     void'($urandom(seed));
-    u_spi.set_seed(seed);
+    u_harness.u_spi.set_seed(seed);
     cases = 0;
     errors = 0;
     sample_points = 0;
@@ -994,8 +925,7 @@ module tb_top_integrity;
     hold_from = 0;
     hold_clocks = 0;
     hold_violations = 0;
-    crc_on = 1'b0;
-    crc_reads_checked = 0;
+    u_harness.set_crc_frames(1'b0);
     faults_injected = 0;
     faults_detected = 0;
     faults_in_transmission = 0;
@@ -1004,14 +934,18 @@ module tb_top_integrity;
     shadow_faults_refused = 0;
     tx_bit = 1'b1;
     tx_enable = 1'b0;
-    u_bus.set_cable(REMOTE_NODE, 0.0);
-    u_bus.set_cable(DUT_NODE, real'(CABLE_NS));
     u_remote.set_bit_time_ns(real'(DEFAULT_BIT_CLOCKS * CLK_NS));
     rst_n = 1'b0;  // from power-up: the flops start from random values
     apply_reset();
+    // After the models' own start-up values; nothing moves on the bus during reset
+    u_harness.set_remote_cable(0, 0.0);
+    u_harness.set_dut_cable(real'(CABLE_NS));
     test_lock();
     test_crc();
     test_parity_faults();
+    // Every CRC-checked read is a case of its own
+    cases += u_harness.crc_reads_checked;
+    errors += u_harness.crc_read_failures;
     $display("RESULT tb_top_integrity cases=%0d errors=%0d", cases, errors);
     if (errors == 0) $finish;
     else $fatal(1, "tb_top_integrity: %0d errors", errors);
@@ -1024,15 +958,15 @@ module tb_top_integrity;
 
   // Assertions at the pins
   a_can_tx_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(can_tx))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(u_harness.can_tx))
   else $error("o_can_tx unknown");
 
   a_irq_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({irq, mode}))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({u_harness.irq, u_harness.mode}))
   else $error("o_irq or o_mode unknown");
 
   a_no_sync_pair :
-  assert property (@(posedge clk) disable iff (!rst_n) !(hard_sync && resync))
+  assert property (@(posedge clk) disable iff (!rst_n) !(u_harness.hard_sync && u_harness.resync))
   else $error("o_hard_sync and o_resync together");
 
 endmodule

@@ -13,9 +13,6 @@ module tb_top_limited_resync;
                                + DEFAULT_PHASE_SEG2) * DEFAULT_PRESCALER;
   localparam int SJW_CLOCKS = DEFAULT_SJW * DEFAULT_PRESCALER;
   localparam real BIT_NS = CLOCK_PERIOD_NS * BIT_CLOCKS;
-  localparam int NODES = 2;
-  localparam int DUT_NODE = 0;
-  localparam int REMOTE_NODE = 1;
   localparam int PHASES = 2;
   localparam real OFFSET_PPM[PHASES] = '{10000.0, -10000.0};
   localparam real PPM = 1.0e-6;
@@ -40,105 +37,32 @@ module tb_top_limited_resync;
   // Prediction of the first phase error: one DUT clock of quantization either side, and one
   // remote clock for its restart on its own echo
   localparam int PREDICT_MARGIN_CLOCKS = 2;
-  localparam int REG16_BYTES = 2;
   localparam logic [7:0] CLEAR_COUNTERS_VALUE = 8'h01;
 
   logic clk;
   logic rst_n;
 
-  // DUT pins
   logic can_rx;
-  logic can_tx;
-  logic spi_sclk;
-  logic spi_cs_n;
-  logic spi_mosi;
-  logic spi_miso;
-  logic spi_miso_oe;
-  logic tx_bit;
-  logic tx_enable;
-  logic tx_point;
-  logic sample_point;
-  logic sampled_bit;
-  logic bit_error;
-  logic hard_sync;
-  logic resync;
-  logic bus_idle;
-  logic hs_enabled;
-  logic irq;
-  logic [1:0] mode;
 
   // Bus side
   logic remote_txd;
   logic remote_rxd;
-  logic [NODES-1:0] bus_tx;
-  logic [NODES-1:0] bus_rx;
-  logic bus_line;
 
-  olive_sync_top u_dut (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_can_rx      (can_rx),
-      .o_can_tx      (can_tx),
-      .i_spi_sclk    (spi_sclk),
-      .i_spi_cs_n    (spi_cs_n),
-      .i_spi_mosi    (spi_mosi),
-      .o_spi_miso    (spi_miso),
-      .o_spi_miso_oe (spi_miso_oe),
-      .i_tx_bit      (tx_bit),
-      .i_tx_enable   (tx_enable),
-      .o_tx_point    (tx_point),
-      .o_sample_point(sample_point),
-      .o_sampled_bit (sampled_bit),
-      .o_bit_error   (bit_error),
-      .o_hard_sync   (hard_sync),
-      .o_resync      (resync),
-      .o_bus_idle    (bus_idle),
-      .o_hs_enabled  (hs_enabled),
-      .o_irq         (irq),
-      .o_mode        (mode)
-  );
-
-  olive_sync_tb_bitstream #(
-      .NAME("dut")
-  ) u_stream (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_tx_point    (tx_point),
-      .i_sample_point(sample_point),
-      .i_sampled_bit (sampled_bit),
-      .i_bit_error   (bit_error),
-      .i_can_tx      (can_tx),
-      .o_tx_bit      (tx_bit),
-      .o_tx_enable   (tx_enable)
-  );
-
-  olive_sync_tb_spi_master u_spi (
-      .o_sclk(spi_sclk),
-      .o_cs_n(spi_cs_n),
-      .o_mosi(spi_mosi),
-      .i_miso(spi_miso)
-  );
-
-  olive_sync_tb_transceiver u_dut_xcvr (
-      .i_txd   (can_tx),
-      .o_bus_tx(bus_tx[DUT_NODE]),
-      .i_bus_rx(bus_rx[DUT_NODE]),
-      .o_rxd   (can_rx)
-  );
-
-  olive_sync_tb_transceiver u_remote_xcvr (
-      .i_txd   (remote_txd),
-      .o_bus_tx(bus_tx[REMOTE_NODE]),
-      .i_bus_rx(bus_rx[REMOTE_NODE]),
-      .o_rxd   (remote_rxd)
-  );
-
-  olive_sync_tb_bus #(
-      .NODES(NODES)
-  ) u_bus (
-      .i_tx  (bus_tx),
-      .o_rx  (bus_rx),
-      .o_line(bus_line)
+  olive_sync_tb_harness #(
+      .NAME           ("tb_top_limited_resync"),
+      .WATCHDOG_CLOCKS(WATCHDOG_CLOCKS),
+      .STREAM         (1'b1),
+      .REMOTES        (1)
+  ) u_harness (
+      .o_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_can_rx    (can_rx),
+      .i_tx_bit    (1'b1),
+      .i_tx_enable (1'b0),
+      .o_xcvr_rxd  (can_rx),
+      .i_remote_txd(remote_txd),
+      .o_remote_rxd(remote_rxd),
+      .o_bus_line  ()
   );
 
   olive_sync_tb_remote_node #(
@@ -147,18 +71,6 @@ module tb_top_limited_resync;
       .i_rxd(remote_rxd),
       .o_txd(remote_txd)
   );
-
-  initial begin
-    clk = 1'b0;
-    forever #(CLOCK_PERIOD_NS / 2.0) clk = ~clk;
-  end
-
-  int watchdog_clocks;
-  initial watchdog_clocks = 0;
-  always @(posedge clk) begin
-    watchdog_clocks++;
-    if (watchdog_clocks > WATCHDOG_CLOCKS) $fatal(1, "tb_top_limited_resync: watchdog expired");
-  end
 
   int errors;
   int cases;
@@ -205,7 +117,7 @@ module tb_top_limited_resync;
     end else begin
       // First clock edge that samples a recessive-to-dominant change of the pin
       if ((rx_prev === 1'b1) && (can_rx === 1'b0)) last_fall_clock = clock_count;
-      if (resync && measuring) begin
+      if (u_harness.resync && measuring) begin
         int phase_error;
         bit limited;
         cases++;
@@ -247,13 +159,13 @@ module tb_top_limited_resync;
         correction_due  = 1'b1;
         correction_from = last_sample_clock;
       end
-      if (hard_sync) first_after_sof = 1'b1;
-      if (tx_point) begin
+      if (u_harness.hard_sync) first_after_sof = 1'b1;
+      if (u_harness.tx_point) begin
         last_tx_clock = clock_count;
         sample_since_tx = 1'b0;
         stepped_back = 0;
       end
-      if (sample_point) begin
+      if (u_harness.sample_point) begin
         if (correction_due && (correction_from >= 0)) begin
           cases++;
           if (clock_count - correction_from != BIT_CLOCKS + pending_correction) begin
@@ -290,7 +202,7 @@ module tb_top_limited_resync;
   task automatic wait_quiet(input string what, input int frames);
     int waited;
     waited = 0;
-    while (!(u_remote.engine.quiet() && u_stream.engine.quiet())) begin
+    while (!(u_remote.engine.quiet() && u_harness.u_stream.engine.quiet())) begin
       wait_bits(1);
       waited++;
       if (waited > FRAME_WAIT_BITS * frames) begin
@@ -345,13 +257,6 @@ module tb_top_limited_resync;
     end
   endtask
 
-  task automatic read_reg16(input logic [ADDR_W-1:0] addr, output int value);
-    logic [63:0] data;
-    @(negedge clk);
-    u_spi.read_regs(addr, REG16_BYTES, data);
-    value = int'(data[15:0]);
-  endtask
-
   int limited_register_total;
   int predicted_total;
 
@@ -380,12 +285,12 @@ module tb_top_limited_resync;
     bus_log = new();
     build_worst_frames();
     #1;
-    u_stream.engine.log = bus_log;
+    u_harness.u_stream.engine.log = bus_log;
     u_remote.engine.log = bus_log;
-    u_dut_xcvr.set_delays(DUT_TXD_NS, DUT_RXD_NS);
-    u_bus.set_cable(DUT_NODE, DUT_CABLE_NS);
-    u_dut_xcvr.set_rx_guard(CLOCK_PERIOD_NS, CLOCK_PERIOD_NS / 2.0);
-    u_bus.open_trace({outdir, "/tb_top_limited_resync.vcd"});
+    u_harness.set_dut_delays(DUT_TXD_NS, DUT_RXD_NS);
+    u_harness.set_dut_cable(DUT_CABLE_NS);
+    u_harness.guard_dut_rxd();
+    u_harness.open_trace({outdir, "/tb_top_limited_resync.vcd"});
     repeat (RESET_CLOCKS) @(posedge clk);
     rst_n <= 1'b1;
     wait_bits(SETTLE_BITS);
@@ -400,8 +305,8 @@ module tb_top_limited_resync;
       u_remote.set_ppm(OFFSET_PPM[phase]);
       // The remote's own loop, split evenly over its TXD, cable both ways and RXD
       remote_loop_ns = real'($urandom_range(REMOTE_LOOP_MAX_NS, REMOTE_LOOP_MIN_NS));
-      u_remote_xcvr.set_delays(remote_loop_ns / QUARTERS, remote_loop_ns / QUARTERS);
-      u_bus.set_cable(REMOTE_NODE, remote_loop_ns / QUARTERS);
+      u_harness.set_remote_delays(0, remote_loop_ns / QUARTERS, remote_loop_ns / QUARTERS);
+      u_harness.set_remote_cable(0, remote_loop_ns / QUARTERS);
       remote_bit_ns = BIT_NS / (1.0 + OFFSET_PPM[phase] * PPM);
       // Reset in operation: the counters start from zero, the remote keeps running
       #(CLOCK_PERIOD_NS * $urandom_range(BIT_CLOCKS * 2, 1));
@@ -453,13 +358,13 @@ module tb_top_limited_resync;
         end
       end
       // The DUT sends a few frames back, acknowledged by the remote
-      for (int i = 0; i < DUT_FRAMES; i++) u_stream.engine.queue_frame(random_frame(1'b1));
+      for (int i = 0; i < DUT_FRAMES; i++)
+      u_harness.u_stream.engine.queue_frame(random_frame(1'b1));
       wait_quiet("dut frames", DUT_FRAMES);
       measuring = 1'b0;
-      read_reg16(ADDR_RESYNC_LIMITED_COUNT_LO, register_count);
-      read_reg16(ADDR_PHASE_ERROR_MAX_LO, phase_error_max_reg);
-      @(negedge clk);
-      u_spi.read_regs(ADDR_FLAGS, 1, flags);
+      u_harness.read_reg16(ADDR_RESYNC_LIMITED_COUNT_LO, register_count);
+      u_harness.read_reg16(ADDR_PHASE_ERROR_MAX_LO, phase_error_max_reg);
+      u_harness.spi_read(ADDR_FLAGS, 1, flags);
       limited_register_total += register_count;
       $write("PHASE offset_ppm=%0.0f remote_loop=%0.0f ns frames=%0d ", OFFSET_PPM[phase],
              remote_loop_ns, frames.size());
@@ -483,19 +388,18 @@ module tb_top_limited_resync;
              ));
       end
       // The counter restarts from zero after CLEAR_COUNTERS
-      @(negedge clk);
-      u_spi.write_regs(ADDR_CONTROL, 1, {56'h0, CLEAR_COUNTERS_VALUE});
-      read_reg16(ADDR_RESYNC_LIMITED_COUNT_LO, register_count);
+      u_harness.write_reg(ADDR_CONTROL, CLEAR_COUNTERS_VALUE);
+      u_harness.read_reg16(ADDR_RESYNC_LIMITED_COUNT_LO, register_count);
       cases++;
       if (register_count != 0) fail("RESYNC_LIMITED_COUNT not cleared by CLEAR_COUNTERS");
     end
-    check_delivery("remote to dut", u_remote.engine.sent, u_stream.engine.received);
-    check_delivery("dut to remote", u_stream.engine.sent, u_remote.engine.received);
-    errors += u_stream.errors + u_stream.engine.error_count + u_remote.engine.error_count;
-    if (u_stream.bit_errors_seen != u_stream.bit_errors_ack) begin
+    check_delivery("remote to dut", u_remote.engine.sent, u_harness.u_stream.engine.received);
+    check_delivery("dut to remote", u_harness.u_stream.engine.sent, u_remote.engine.received);
+    errors += u_harness.u_stream.errors + u_harness.u_stream.engine.error_count + u_remote.engine.error_count;
+    if (u_harness.u_stream.bit_errors_seen != u_harness.u_stream.bit_errors_ack) begin
       fail($sformatf(
            "%0d bit errors outside the ACK slot of own frames",
-           u_stream.bit_errors_seen - u_stream.bit_errors_ack
+           u_harness.u_stream.bit_errors_seen - u_harness.u_stream.bit_errors_ack
            ));
     end
     if (pin_limited == 0) fail("no limited resync at the pins");
@@ -503,8 +407,8 @@ module tb_top_limited_resync;
       fail($sformatf(
            "%0d limited resyncs, the delays predict at least %0d", pin_limited, predicted_total));
     end
-    cases += u_stream.checks + u_stream.engine.bits_sampled;
-    u_bus.close_trace();
+    cases += u_harness.u_stream.checks + u_harness.u_stream.engine.bits_sampled;
+    u_harness.close_trace();
     if (!bus_log.write({outdir, "/tb_top_limited_resync.frames"})) fail("cannot write frames");
     $write("FIGURE tb_top_limited_resync sampling_errors=%0d target=0 offsets=+10000,-10000 ppm ",
            errors);
@@ -521,12 +425,9 @@ module tb_top_limited_resync;
   end
 
   // Assertions
-  a_can_tx_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(can_tx))
-  else $error("o_can_tx unknown");
 
   a_sync_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) !(hard_sync && resync))
+  assert property (@(posedge clk) disable iff (!rst_n) !(u_harness.hard_sync && u_harness.resync))
   else $error("o_hard_sync and o_resync together");
 
 endmodule

@@ -5,6 +5,8 @@ tests/olive_sync/top/olive_sync_tb_can_pkg.sv
 tests/olive_sync/common/olive_sync_tb_spi_master.sv
 tests/olive_sync/top/olive_sync_tb_transceiver.sv
 tests/olive_sync/top/olive_sync_tb_bus.sv
-tests/olive_sync/top/olive_sync_tb_remote_node.sv
 tests/olive_sync/top/olive_sync_tb_bitstream.sv
+tests/olive_sync/top/olive_sync_tb_harness.sv
+tests/olive_sync/top/olive_sync_tb_remote_node.sv
+tests/olive_sync/top/olive_sync_tb_contest_pkg.sv
 # sigrok

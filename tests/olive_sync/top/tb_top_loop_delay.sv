@@ -7,6 +7,7 @@
 module tb_top_loop_delay;
   import olive_sync_pkg::*;
   import olive_sync_tb_can_pkg::*;
+  import olive_sync_tb_contest_pkg::*;
 
   localparam real CLOCK_PERIOD_NS = 25.0;
   localparam int SYNC_SEG_TQ = 1;
@@ -14,16 +15,12 @@ module tb_top_loop_delay;
                               + DEFAULT_PHASE_SEG2;
   localparam int BIT_CLOCKS = BIT_QUANTA * DEFAULT_PRESCALER;
   localparam real BIT_NS = CLOCK_PERIOD_NS * BIT_CLOCKS;
-  localparam int NODES = 2;
-  localparam int DUT_NODE = 0;
-  localparam int REMOTE_NODE = 1;
   localparam int DELAY_STEP_NS = 50;
   localparam int DELAY_MAX_NS = 1000;
   localparam int DELAY_TARGET_NS = 1000;
   localparam int DELAY_STEPS = DELAY_MAX_NS / DELAY_STEP_NS + 1;
   // Leader (who sent the frame before the contest) x winner
   localparam int ROUNDS_PER_DELAY = 4;
-  localparam int PAIR_KINDS = 6;
   // Share of the loop delay on the DUT side, in quarters, rotated over the rounds
   localparam int SPLITS = 3;
   localparam int SPLIT_SHARE[SPLITS] = '{2, 1, 3};
@@ -33,7 +30,6 @@ module tb_top_loop_delay;
   localparam int GAP_BITS = 2;
   localparam int LEAD_START_BITS = 20;
   localparam int FRAME_WAIT_BITS = 400;
-  localparam int FRAMES_PER_ROUND = 3;
   localparam int POLL_NS = 100;
   localparam int RESET_CLOCKS = 4;
   localparam int SETTLE_BITS = 14;
@@ -62,92 +58,26 @@ module tb_top_loop_delay;
   logic clk;
   logic rst_n;
 
-  // DUT pins
   logic can_rx;
-  logic can_tx;
-  logic spi_sclk;
-  logic spi_cs_n;
-  logic spi_mosi;
-  logic spi_miso;
-  logic spi_miso_oe;
-  logic tx_bit;
-  logic tx_enable;
-  logic tx_point;
-  logic sample_point;
-  logic sampled_bit;
-  logic bit_error;
-  logic hard_sync;
-  logic resync;
-  logic bus_idle;
-  logic hs_enabled;
-  logic irq;
-  logic [1:0] mode;
 
-  // Bus side
   logic remote_txd;
   logic remote_rxd;
-  logic [NODES-1:0] bus_tx;
-  logic [NODES-1:0] bus_rx;
-  logic bus_line;
 
-  olive_sync_top u_dut (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_can_rx      (can_rx),
-      .o_can_tx      (can_tx),
-      .i_spi_sclk    (spi_sclk),
-      .i_spi_cs_n    (spi_cs_n),
-      .i_spi_mosi    (spi_mosi),
-      .o_spi_miso    (spi_miso),
-      .o_spi_miso_oe (spi_miso_oe),
-      .i_tx_bit      (tx_bit),
-      .i_tx_enable   (tx_enable),
-      .o_tx_point    (tx_point),
-      .o_sample_point(sample_point),
-      .o_sampled_bit (sampled_bit),
-      .o_bit_error   (bit_error),
-      .o_hard_sync   (hard_sync),
-      .o_resync      (resync),
-      .o_bus_idle    (bus_idle),
-      .o_hs_enabled  (hs_enabled),
-      .o_irq         (irq),
-      .o_mode        (mode)
-  );
-
-  olive_sync_tb_bitstream #(
-      .NAME("dut")
-  ) u_stream (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_tx_point    (tx_point),
-      .i_sample_point(sample_point),
-      .i_sampled_bit (sampled_bit),
-      .i_bit_error   (bit_error),
-      .i_can_tx      (can_tx),
-      .o_tx_bit      (tx_bit),
-      .o_tx_enable   (tx_enable)
-  );
-
-  olive_sync_tb_transceiver u_dut_xcvr (
-      .i_txd   (can_tx),
-      .o_bus_tx(bus_tx[DUT_NODE]),
-      .i_bus_rx(bus_rx[DUT_NODE]),
-      .o_rxd   (can_rx)
-  );
-
-  olive_sync_tb_transceiver u_remote_xcvr (
-      .i_txd   (remote_txd),
-      .o_bus_tx(bus_tx[REMOTE_NODE]),
-      .i_bus_rx(bus_rx[REMOTE_NODE]),
-      .o_rxd   (remote_rxd)
-  );
-
-  olive_sync_tb_bus #(
-      .NODES(NODES)
-  ) u_bus (
-      .i_tx  (bus_tx),
-      .o_rx  (bus_rx),
-      .o_line(bus_line)
+  olive_sync_tb_harness #(
+      .NAME           ("tb_top_loop_delay"),
+      .WATCHDOG_CLOCKS(WATCHDOG_CLOCKS),
+      .STREAM         (1'b1),
+      .REMOTES        (1)
+  ) u_harness (
+      .o_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_can_rx    (can_rx),
+      .i_tx_bit    (1'b1),
+      .i_tx_enable (1'b0),
+      .o_xcvr_rxd  (can_rx),
+      .i_remote_txd(remote_txd),
+      .o_remote_rxd(remote_rxd),
+      .o_bus_line  ()
   );
 
   olive_sync_tb_remote_node #(
@@ -157,26 +87,8 @@ module tb_top_loop_delay;
       .o_txd(remote_txd)
   );
 
-  olive_sync_tb_spi_master u_spi (
-      .o_sclk(spi_sclk),
-      .o_cs_n(spi_cs_n),
-      .o_mosi(spi_mosi),
-      .i_miso(spi_miso)
-  );
-
-  initial begin
-    clk = 1'b0;
-    forever #(CLOCK_PERIOD_NS / 2.0) clk = ~clk;
-  end
-
-  int watchdog_clocks;
-  initial watchdog_clocks = 0;
-  always @(posedge clk) begin
-    watchdog_clocks++;
-    if (watchdog_clocks > WATCHDOG_CLOCKS) $fatal(1, "tb_top_loop_delay: watchdog expired");
-  end
-
   can_trace_log bus_log;
+  arbitration_contest contest;
   int seed;
   string outdir;
   int errors;
@@ -214,23 +126,6 @@ module tb_top_loop_delay;
     #(BIT_NS * bits);
   endtask
 
-  task automatic wait_quiet(input int frames);
-    int waited_ns;
-    waited_ns = 0;
-    while (!(u_remote.engine.quiet() && u_stream.engine.quiet())) begin
-      #(POLL_NS);
-      waited_ns += POLL_NS;
-      if (waited_ns > BIT_NS * FRAME_WAIT_BITS * frames) begin
-        fail($sformatf(
-             "traffic did not finish (remote %s, dut %s)",
-             u_remote.engine.state.name(),
-             u_stream.engine.state.name()
-             ));
-        return;
-      end
-    end
-  endtask
-
   // Round-trip loop delay T: from a TXD edge of one node to the RXD of the other and back, that
   // is t_txd(DUT) + t_rxd(DUT) + t_txd(remote) + t_rxd(remote) + 2 x (cable(DUT) + cable(remote)),
   // each cable running from its node to the wired-AND junction. The nodes' own latencies (the
@@ -238,46 +133,20 @@ module tb_top_loop_delay;
   // share quarters on the DUT side: its TXD, RXD and cable each take share x T / 16, the remote
   // side the rest in the same way.
   task automatic set_loop_delay(input int loop_ns, input int share);
-    real dut_part;
-    real remote_part;
-    dut_part = real'(loop_ns) * share / (QUARTERS * QUARTERS);
-    remote_part = real'(loop_ns) * (QUARTERS - share) / (QUARTERS * QUARTERS);
-    u_dut_xcvr.set_delays(dut_part, dut_part);
-    u_remote_xcvr.set_delays(remote_part, remote_part);
-    u_bus.set_cable(DUT_NODE, dut_part);
-    u_bus.set_cable(REMOTE_NODE, remote_part);
+    u_harness.set_loop_split(real'(loop_ns), share);
     own_loop_ps = longint'(loop_ns) * PS_PER_NS * share / QUARTERS;
   endtask
 
   // The same split with the DUT's own loop and the remote's given directly, each cut in four
   task automatic set_own_loops(input longint dut_own_ps, input int remote_own_ns);
-    real dut_part;
-    real remote_part;
-    dut_part = real'(dut_own_ps) / (PS_PER_NS * QUARTERS);
-    remote_part = real'(remote_own_ns) / QUARTERS;
-    u_dut_xcvr.set_delays(dut_part, dut_part);
-    u_remote_xcvr.set_delays(remote_part, remote_part);
-    u_bus.set_cable(DUT_NODE, dut_part);
-    u_bus.set_cable(REMOTE_NODE, remote_part);
+    u_harness.set_own_loops(real'(dut_own_ps) / PS_PER_NS, real'(remote_own_ns));
     own_loop_ps = dut_own_ps;
-  endtask
-
-  // SPI pins change on falling clock edges only, away from the sampling edge
-  task automatic spi_write(input logic [ADDR_W-1:0] addr, input logic [7:0] value);
-    @(negedge clk);
-    u_spi.write_regs(addr, 1, {56'h0, value});
-  endtask
-
-  task automatic spi_read(input logic [ADDR_W-1:0] addr, input int num_bytes,
-                          output logic [63:0] data);
-    @(negedge clk);
-    u_spi.read_regs(addr, num_bytes, data);
   endtask
 
   // Before a round on a quiet bus: statistics and the late flag start from zero
   task automatic clear_loop_records();
-    spi_write(ADDR_CONTROL, CLEAR_COUNTERS_VALUE);
-    spi_write(ADDR_FLAGS2, LOOP_LATE_MASK);
+    u_harness.write_reg(ADDR_CONTROL, CLEAR_COUNTERS_VALUE);
+    u_harness.write_reg(ADDR_FLAGS2, LOOP_LATE_MASK);
   endtask
 
   // After a round: every record is the DUT's own echo (its SOF, its bits after arbitration, the
@@ -293,10 +162,10 @@ module tb_top_loop_delay;
     expected_clocks = int'(own_loop_ps / CLOCK_PS);
     // An echo after the sample clock closes the window: no record to check
     if (PIN_DOMINANT_POSITION + expected_clocks + LOOP_LATENCY_CLOCKS >= SAMPLE_CLOCK) return;
-    spi_read(ADDR_LOOP_DELAY_LAST_LO, LOOP_REG_BYTES, data);
+    u_harness.spi_read(ADDR_LOOP_DELAY_LAST_LO, LOOP_REG_BYTES, data);
     last_clocks = int'(data[15:0]);
     max_clocks  = int'(data[31:16]);
-    spi_read(ADDR_FLAGS2, 1, data);
+    u_harness.spi_read(ADDR_FLAGS2, 1, data);
     late_read = data[FLAG2_LOOP_DELAY_LATE];
     late_expected = expected_clocks >= OWN_LOOP_BUDGET_CLOCKS;
     loop_checks++;
@@ -332,85 +201,11 @@ module tb_top_loop_delay;
     end
   endtask
 
-  // A contest pair whose identifiers first differ late: the winner frame has the dominant bit
-  function automatic void make_pair(input int kind, output can_frame winner,
-                                    output can_frame loser);
-    int base_id;
-    int ext_id;
-    int dlc_winner;
-    int dlc_loser;
-    base_id = $urandom_range(ID_BASE_LEGAL_MAX - 1, 0) & ~1;
-    ext_id = (base_id << ID_EXT_BITS) | ($urandom_range((1 << ID_EXT_BITS) - 1, 0) & ~1);
-    dlc_winner = $urandom_range(CONTEST_DLC_MAX, 0);
-    dlc_loser = $urandom_range(CONTEST_DLC_MAX, 0);
-    case (kind)
-      // Base frames, last identifier bit
-      0: begin
-        winner = make_frame(1'b0, base_id, 1'b0, dlc_winner, {$urandom(), $urandom()});
-        loser  = make_frame(1'b0, base_id | 1, 1'b0, dlc_loser, {$urandom(), $urandom()});
-      end
-      // Base data frame against the remote frame of the same identifier: RTR
-      1: begin
-        winner = make_frame(1'b0, base_id, 1'b0, dlc_winner, {$urandom(), $urandom()});
-        loser  = make_frame(1'b0, base_id, 1'b1, 0, '0);
-      end
-      // Base data frame against an extended frame of the same base identifier: RTR against SRR
-      2: begin
-        winner = make_frame(1'b0, base_id, 1'b0, dlc_winner, {$urandom(), $urandom()});
-        loser  = make_frame(1'b1, ext_id, 1'b0, dlc_loser, {$urandom(), $urandom()});
-      end
-      // Base remote frame against an extended frame of the same base identifier: IDE
-      3: begin
-        winner = make_frame(1'b0, base_id, 1'b1, 0, '0);
-        loser  = make_frame(1'b1, ext_id, 1'b0, dlc_loser, {$urandom(), $urandom()});
-      end
-      // Extended frames, last identifier bit
-      4: begin
-        winner = make_frame(1'b1, ext_id, 1'b0, dlc_winner, {$urandom(), $urandom()});
-        loser  = make_frame(1'b1, ext_id | 1, 1'b0, dlc_loser, {$urandom(), $urandom()});
-      end
-      // Extended data frame against the extended remote frame of the same identifier: RTR
-      default: begin
-        winner = make_frame(1'b1, ext_id, 1'b0, dlc_winner, {$urandom(), $urandom()});
-        loser  = make_frame(1'b1, ext_id, 1'b1, 0, '0);
-      end
-    endcase
-  endfunction
-
-  // First unstuffed bit where the two frames differ
-  function automatic int first_difference(input can_frame first, input can_frame second);
-    bit first_bits [$];
-    bit second_bits[$];
-    first.unstuffed_bits(first_bits);
-    second.unstuffed_bits(second_bits);
-    for (int i = 0; i < first_bits.size() && i < second_bits.size(); i++) begin
-      if (first_bits[i] != second_bits[i]) return i;
-    end
-    return -1;
-  endfunction
-
-  function automatic string node_name(input bit is_dut);
-    return is_dut ? "dut" : "remote";
-  endfunction
-
-  // One contest: the leader sends a frame, during which both queue their contest frames; both
-  // start at the first bit of bus idle after it, the other node late by the loop delay
+  // One contest (shared with the other arbitration benches), then the bit interface of the
+  // node behind olive_sync and the own loop-delay records
   task automatic run_round(input int loop_ns, input int share, input bit dut_leads,
                            input bit dut_wins, input int kind);
-    can_frame winner_frame;
-    can_frame loser_frame;
-    can_frame lead_frame;
-    can_node_engine leader;
-    can_node_engine winner;
-    can_node_engine loser;
-    int lost_before_winner;
-    int lost_before_loser;
-    int log_before;
-    int expected_index;
-    int waited_ns;
-    int dut_errors_before;
     int stream_errors_before;
-    int remote_errors_before;
     int bit_errors_before;
     int excused_before;
     round_errors = 0;
@@ -418,89 +213,31 @@ module tb_top_loop_delay;
     if (share > 0) set_loop_delay(loop_ns, share);
     clear_loop_records();
     wait_bits(GAP_BITS);
-    make_pair(kind, winner_frame, loser_frame);
-    expected_index = first_difference(winner_frame, loser_frame);
-    lead_frame = make_frame(1'b0, LEAD_ID, 1'b0, 0, '0);
-    leader = dut_leads ? u_stream.engine : u_remote.engine;
-    winner = dut_wins ? u_stream.engine : u_remote.engine;
-    loser = dut_wins ? u_remote.engine : u_stream.engine;
-    lost_before_winner = winner.arbitration_lost;
-    lost_before_loser = loser.arbitration_lost;
-    log_before = bus_log.size();
-    dut_errors_before = u_stream.engine.error_count;
-    stream_errors_before = u_stream.errors;
-    remote_errors_before = u_remote.engine.error_count;
-    bit_errors_before = u_stream.bit_errors_seen;
-    excused_before = u_stream.bit_errors_ack + u_stream.bit_errors_arbitration;
-    leader.queue_frame(lead_frame);
-    waited_ns = 0;
-    while (!(leader.transmitting() && (leader.tx_pos > LEAD_START_BITS))) begin
-      #(POLL_NS);
-      waited_ns += POLL_NS;
-      if (waited_ns > BIT_NS * FRAME_WAIT_BITS) begin
-        fail("lead frame did not start");
-        return;
-      end
-    end
-    winner.queue_frame(winner_frame);
-    loser.queue_frame(loser_frame);
-    wait_quiet(FRAMES_PER_ROUND);
+    stream_errors_before = u_harness.u_stream.errors;
+    bit_errors_before = u_harness.u_stream.bit_errors_seen;
+    excused_before = u_harness.u_stream.bit_errors_ack + u_harness.u_stream.bit_errors_arbitration;
+    contest.run(dut_leads, dut_wins, kind);
+    foreach (contest.failures[i]) fail(contest.failures[i]);
+    if (contest.aborted) return;
     cases++;
-    if (loser.arbitration_lost != lost_before_loser + 1) begin
-      fail($sformatf(
-           "%s did not lose arbitration once (%0d)",
-           loser.name,
-           loser.arbitration_lost - lost_before_loser
-           ));
-    end else if ((loser.lost_at_index != expected_index) || !loser.lost_frame.equals(
-            loser_frame
-        )) begin
-      fail($sformatf(
-           "%s lost at bit %0d, expected bit %0d", loser.name, loser.lost_at_index, expected_index
-           ));
-    end
-    if (winner.arbitration_lost != lost_before_winner) begin
-      fail($sformatf("%s lost arbitration with the winning frame", winner.name));
-    end
-    if (bus_log.size() != log_before + FRAMES_PER_ROUND) begin
-      fail($sformatf(
-           "%0d frames completed, expected %0d", bus_log.size() - log_before, FRAMES_PER_ROUND));
-    end else begin
-      if (!bus_log.frame[log_before].equals(
-              lead_frame
-          ) || (bus_log.sender[log_before] != leader.name)) begin
-        fail("lead frame not first");
-      end
-      if (!bus_log.frame[log_before+1].equals(
-              winner_frame
-          ) || (bus_log.sender[log_before+1] != winner.name)) begin
-        fail($sformatf("winner frame %s not second", winner_frame.to_string()));
-      end
-      if (!bus_log.frame[log_before+2].equals(
-              loser_frame
-          ) || (bus_log.sender[log_before+2] != loser.name)) begin
-        fail($sformatf("loser frame %s not third", loser_frame.to_string()));
-      end
-    end
-    if (u_stream.engine.error_count != dut_errors_before) fail("errors seen by the DUT's node");
-    if (u_remote.engine.error_count != remote_errors_before) fail("errors seen by the remote");
-    if (u_stream.errors != stream_errors_before) fail("bit interface errors");
-    if ((u_stream.bit_errors_seen - bit_errors_before)
-        != (u_stream.bit_errors_ack + u_stream.bit_errors_arbitration - excused_before)) begin
+    if (u_harness.u_stream.errors != stream_errors_before) fail("bit interface errors");
+    if ((u_harness.u_stream.bit_errors_seen - bit_errors_before)
+        != (u_harness.u_stream.bit_errors_ack + u_harness.u_stream.bit_errors_arbitration - excused_before)) begin
       fail("bit error outside arbitration and the ACK slot");
     end
     if (round_errors != 0) begin
       $display("INFO failed round: loop %0d ns, DUT share %0d/4, leader %s, winner %s, kind %0d",
-               loop_ns, share, node_name(dut_leads), node_name(dut_wins), kind);
+               loop_ns, share, arbitration_contest::node_name(dut_leads),
+               arbitration_contest::node_name(dut_wins), kind);
     end else begin
       check_loop_records($sformatf(
                          "loop %0d ns, DUT share %0d/4, leader %s, winner %s",
                          loop_ns,
                          share,
-                         node_name(
+                         arbitration_contest::node_name(
                              dut_leads
                          ),
-                         node_name(
+                         arbitration_contest::node_name(
                              dut_wins
                          )
                          ));
@@ -551,10 +288,21 @@ module tb_top_loop_delay;
     rst_n = 1'b0;
     bus_log = new();
     #1;
-    u_stream.engine.log = bus_log;
+    u_harness.u_stream.engine.log = bus_log;
     u_remote.engine.log = bus_log;
-    u_dut_xcvr.set_rx_guard(CLOCK_PERIOD_NS, CLOCK_PERIOD_NS / 2.0);
-    u_bus.open_trace({outdir, "/tb_top_loop_delay.vcd"});
+    contest = new(
+        u_harness.u_stream.engine,
+        u_remote.engine,
+        bus_log,
+        BIT_NS,
+        LEAD_ID,
+        CONTEST_DLC_MAX,
+        LEAD_START_BITS,
+        FRAME_WAIT_BITS,
+        POLL_NS
+    );
+    u_harness.guard_dut_rxd();
+    u_harness.open_trace({outdir, "/tb_top_loop_delay.vcd"});
     repeat (RESET_CLOCKS) @(posedge clk);
     rst_n <= 1'b1;
     wait_bits(SETTLE_BITS);
@@ -588,7 +336,7 @@ module tb_top_loop_delay;
     end
     target_rounds = rounds;
     target_frames = bus_log.size();
-    target_joins  = u_stream.engine.joined_starts + u_remote.engine.joined_starts;
+    target_joins  = u_harness.u_stream.engine.joined_starts + u_remote.engine.joined_starts;
     // The late flag at the own-loop budget: one clock below it, exactly at it, and well below
     for (int boundary = 0; boundary < BOUNDARY_CASES; boundary++) begin
       int loop_ns;
@@ -602,9 +350,9 @@ module tb_top_loop_delay;
                OWN_LOOP_BUDGET_CLOCKS,
                (BOUNDARY_OWN_PS[boundary] / CLOCK_PS) >= OWN_LOOP_BUDGET_CLOCKS);
     end
-    check_delivery("remote to dut", u_remote.engine.sent, u_stream.engine.received);
-    check_delivery("dut to remote", u_stream.engine.sent, u_remote.engine.received);
-    u_bus.close_trace();
+    check_delivery("remote to dut", u_remote.engine.sent, u_harness.u_stream.engine.received);
+    check_delivery("dut to remote", u_harness.u_stream.engine.sent, u_remote.engine.received);
+    u_harness.close_trace();
     if (!bus_log.write({outdir, "/tb_top_loop_delay.frames"})) begin
       errors++;
       $display("ERROR cannot write the frames file");
@@ -623,7 +371,7 @@ module tb_top_loop_delay;
     // Margin: past the target, up to the first disagreement. The bus trace ends above, so the
     // independent decode covers the target sweep; a disagreement here is a figure, not an error.
     margin_phase = 1'b1;
-    u_stream.engine.report_errors = 1'b0;
+    u_harness.u_stream.engine.report_errors = 1'b0;
     u_remote.engine.report_errors = 1'b0;
     margin_clean_ns = (largest_clean_ns >= DELAY_TARGET_NS) ? DELAY_MAX_NS : -1;
     first_disagreement_ns = -1;
@@ -668,16 +416,12 @@ module tb_top_loop_delay;
   end
 
   // Assertions
-  a_can_tx_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(can_tx))
-  else $error("o_can_tx unknown");
-
   a_mode_normal :
-  assert property (@(posedge clk) disable iff (!rst_n) mode == MODE_NORMAL)
-  else $error("o_mode %0d, the mode is never changed here", mode);
+  assert property (@(posedge clk) disable iff (!rst_n) u_harness.mode == MODE_NORMAL)
+  else $error("o_mode %0d, the mode is never changed here", u_harness.mode);
 
   a_bit_error_transmitting :
-  assert property (@(posedge clk) disable iff (!rst_n) bit_error |-> sample_point)
+  assert property (@(posedge clk) disable iff (!rst_n) u_harness.bit_error |-> u_harness.sample_point)
   else $error("o_bit_error outside a sample point");
 
 endmodule

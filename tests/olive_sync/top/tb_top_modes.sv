@@ -15,10 +15,8 @@ module tb_top_modes;
   localparam real BIT_NS = CLOCK_PERIOD_NS * BIT_CLOCKS;
   // A short transmit timeout, above the longest dominant run of a clean frame (5 bits)
   localparam int TX_TIMEOUT_CLKS = 1000;
-  localparam int NODES = 3;
-  localparam int DUT_NODE = 0;
-  localparam int REMOTE_NODE = 1;
-  localparam int ACKER_NODE = 2;
+  localparam int REMOTES = 2;
+  localparam int ACKER_INDEX = 1;
   localparam int RESET_CLOCKS = 4;
   localparam int SETTLE_BITS = 14;
   localparam int COMMIT_WAIT_BITS = 16;
@@ -44,93 +42,30 @@ module tb_top_modes;
   logic rst_n;
 
   logic can_rx;
-  logic can_tx;
-  logic spi_sclk;
-  logic spi_cs_n;
-  logic spi_mosi;
-  logic spi_miso;
-  logic spi_miso_oe;
   logic tx_bit;
   logic tx_enable;
-  logic tx_point;
-  logic sample_point;
-  logic sampled_bit;
-  logic bit_error;
-  logic hard_sync;
-  logic resync;
-  logic bus_idle;
-  logic hs_enabled;
-  logic irq;
-  logic [1:0] mode;
 
   logic remote_txd;
   logic remote_rxd;
   logic acker_txd;
   logic acker_rxd;
-  logic [NODES-1:0] bus_tx;
-  logic [NODES-1:0] bus_rx;
-  logic bus_line;
 
-  olive_sync_top #(
+  // The remote is remote 0, the acker remote 1
+  olive_sync_tb_harness #(
+      .NAME            ("tb_top_modes"),
+      .WATCHDOG_CLOCKS (WATCHDOG_CLOCKS),
+      .REMOTES         (REMOTES),
       .DOM_TIMEOUT_CLKS(TX_TIMEOUT_CLKS)
-  ) u_dut (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_can_rx      (can_rx),
-      .o_can_tx      (can_tx),
-      .i_spi_sclk    (spi_sclk),
-      .i_spi_cs_n    (spi_cs_n),
-      .i_spi_mosi    (spi_mosi),
-      .o_spi_miso    (spi_miso),
-      .o_spi_miso_oe (spi_miso_oe),
-      .i_tx_bit      (tx_bit),
-      .i_tx_enable   (tx_enable),
-      .o_tx_point    (tx_point),
-      .o_sample_point(sample_point),
-      .o_sampled_bit (sampled_bit),
-      .o_bit_error   (bit_error),
-      .o_hard_sync   (hard_sync),
-      .o_resync      (resync),
-      .o_bus_idle    (bus_idle),
-      .o_hs_enabled  (hs_enabled),
-      .o_irq         (irq),
-      .o_mode        (mode)
-  );
-
-  olive_sync_tb_spi_master u_spi (
-      .o_sclk(spi_sclk),
-      .o_cs_n(spi_cs_n),
-      .o_mosi(spi_mosi),
-      .i_miso(spi_miso)
-  );
-
-  olive_sync_tb_transceiver u_dut_xcvr (
-      .i_txd   (can_tx),
-      .o_bus_tx(bus_tx[DUT_NODE]),
-      .i_bus_rx(bus_rx[DUT_NODE]),
-      .o_rxd   (can_rx)
-  );
-
-  olive_sync_tb_transceiver u_remote_xcvr (
-      .i_txd   (remote_txd),
-      .o_bus_tx(bus_tx[REMOTE_NODE]),
-      .i_bus_rx(bus_rx[REMOTE_NODE]),
-      .o_rxd   (remote_rxd)
-  );
-
-  olive_sync_tb_transceiver u_acker_xcvr (
-      .i_txd   (acker_txd),
-      .o_bus_tx(bus_tx[ACKER_NODE]),
-      .i_bus_rx(bus_rx[ACKER_NODE]),
-      .o_rxd   (acker_rxd)
-  );
-
-  olive_sync_tb_bus #(
-      .NODES(NODES)
-  ) u_bus (
-      .i_tx  (bus_tx),
-      .o_rx  (bus_rx),
-      .o_line(bus_line)
+  ) u_harness (
+      .o_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_can_rx    (can_rx),
+      .i_tx_bit    (tx_bit),
+      .i_tx_enable (tx_enable),
+      .o_xcvr_rxd  (can_rx),
+      .i_remote_txd({acker_txd, remote_txd}),
+      .o_remote_rxd({acker_rxd, remote_rxd}),
+      .o_bus_line  ()
   );
 
   // The remote sends; the acker only receives and acknowledges, so that frames are acknowledged
@@ -148,18 +83,6 @@ module tb_top_modes;
       .i_rxd(acker_rxd),
       .o_txd(acker_txd)
   );
-
-  initial begin
-    clk = 1'b0;
-    forever #(CLOCK_PERIOD_NS / 2.0) clk = ~clk;
-  end
-
-  int watchdog_clocks;
-  initial watchdog_clocks = 0;
-  always @(posedge clk) begin
-    watchdog_clocks++;
-    if (watchdog_clocks > WATCHDOG_CLOCKS) $fatal(1, "tb_top_modes: watchdog expired");
-  end
 
   int errors;
   int cases;
@@ -234,49 +157,54 @@ module tb_top_modes;
       tx_point_due <= 1'b0;
       recessive_run <= 0;
     end else begin
-      if (!can_tx) can_tx_dominant_clocks++;
-      if (!bus_line) bus_dominant_clocks++;
-      if (!bus_line && layer.transmitting() && (mode_expected == MODE_LOOPBACK_INTERNAL)) begin
+      if (!u_harness.can_tx) can_tx_dominant_clocks++;
+      if (!u_harness.bus_line) bus_dominant_clocks++;
+      if (!u_harness.bus_line && layer.transmitting() && (mode_expected == MODE_LOOPBACK_INTERNAL)) begin
         loopback_overlap_clocks++;
       end
       // o_mode changes only to start a bit: the transmit point follows in the next clock
-      if (tx_point_due && !tx_point) fail("o_mode changed away from the start of a bit");
-      tx_point_due <= (mode !== mode_prev);
-      if (mode !== mode_prev) mode_changes++;
-      mode_prev  <= mode;
+      if (tx_point_due && !u_harness.tx_point) fail("o_mode changed away from the start of a bit");
+      tx_point_due <= (u_harness.mode !== mode_prev);
+      if (u_harness.mode !== mode_prev) mode_changes++;
+      mode_prev  <= u_harness.mode;
       mode_prev2 <= mode_prev;
-      if (!mode_window && !mid_frame_due && (mode !== 2'(mode_expected))) begin
-        fail($sformatf("o_mode %0d, expected %s", mode, mode_expected.name()));
+      if (!mode_window && !mid_frame_due && (u_harness.mode !== 2'(mode_expected))) begin
+        fail($sformatf("o_mode %0d, expected %s", u_harness.mode, mode_expected.name()));
       end
       // In the held modes the pin never goes dominant, whatever the layer asks
-      if ((is_held(mode_expected) || is_held(op_mode_e'(mode))) && (can_tx !== REC)) begin
+      if ((is_held(
+              mode_expected
+          ) || is_held(
+              op_mode_e'(u_harness.mode)
+          )) && (u_harness.can_tx !== REC)) begin
         fail($sformatf("o_can_tx dominant in %s", mode_expected.name()));
       end
       if (follow_checks && !mode_window && !is_held(mode_expected)) begin
         can_tx_checks++;
-        if (can_tx !== driven_bit_r) begin
-          fail($sformatf("o_can_tx %b, expected the latched bit %b", can_tx, driven_bit_r));
+        if (u_harness.can_tx !== driven_bit_r) begin
+          fail($sformatf("o_can_tx %b, expected the latched bit %b", u_harness.can_tx, driven_bit_r
+               ));
         end
       end
-      if (resync) begin
+      if (u_harness.resync) begin
         resyncs_seen++;
         // While the node sends its frame every falling edge is its own echo
         if (layer.transmitting() && (layer.state == ST_FRAME)) own_frame_resyncs++;
       end
-      if (tx_point) begin
+      if (u_harness.tx_point) begin
         latched_bit_r <= tx_bit;
         latched_enable_r <= tx_enable;
         driven_bit_r <= tx_bit;
         if (mid_frame_due) begin
           // The first clock of the bit after the commit bit carries the new mode
           mid_frame_bit_checks++;
-          if ((mode !== 2'(mid_frame_new)) || (mode_prev !== 2'(mid_frame_new))
+          if ((u_harness.mode !== 2'(mid_frame_new)) || (mode_prev !== 2'(mid_frame_new))
               || (mode_prev2 !== 2'(mid_frame_old))) begin
             fail($sformatf(
                  "mid-frame write: o_mode %0d %0d %0d around the bit start, expected %s",
                  mode_prev2,
                  mode_prev,
-                 mode,
+                 u_harness.mode,
                  mid_frame_new.name()
                  ));
           end
@@ -286,45 +214,47 @@ module tb_top_modes;
           mid_frame_done <= 1'b1;
         end
       end
-      if (bit_error) bit_errors_seen++;
-      if (bit_error && !sample_point) fail("o_bit_error without o_sample_point");
-      if (sample_point) begin
+      if (u_harness.bit_error) bit_errors_seen++;
+      if (u_harness.bit_error && !u_harness.sample_point)
+        fail("o_bit_error without o_sample_point");
+      if (u_harness.sample_point) begin
         bit   expected_error;
         logic next_bit;
         logic next_enable;
         int   run;
-        run = (sampled_bit == REC) ? recessive_run + 1 : 0;
+        run = (u_harness.sampled_bit == REC) ? recessive_run + 1 : 0;
         recessive_run <= run;
         if (follow_checks && !mode_window) begin
           bit_error_checks++;
           expected_error = (mode_expected != MODE_LISTEN_ONLY) && latched_enable_r
-              && (latched_bit_r != sampled_bit);
-          if (bit_error !== expected_error) begin
+              && (latched_bit_r != u_harness.sampled_bit);
+          if (u_harness.bit_error !== expected_error) begin
             fail($sformatf(
                  "o_bit_error %b, expected %b in %s (latched %b enable %b, sampled %b)",
-                 bit_error,
+                 u_harness.bit_error,
                  expected_error,
                  mode_expected.name(),
                  latched_bit_r,
                  latched_enable_r,
-                 sampled_bit
+                 u_harness.sampled_bit
                  ));
           end
           if (mode_expected == MODE_LOOPBACK_INTERNAL) begin
             loopback_bits++;
-            if (sampled_bit !== latched_bit_r) begin
-              fail($sformatf("loopback: sampled %b, sent %b", sampled_bit, latched_bit_r));
+            if (u_harness.sampled_bit !== latched_bit_r) begin
+              fail($sformatf("loopback: sampled %b, sent %b", u_harness.sampled_bit, latched_bit_r
+                   ));
             end
           end
         end
         if (mid_frame_pending) begin
           mid_frame_bit_checks++;
-          if (mode !== 2'(mid_frame_old)) begin
-            fail($sformatf("mid-frame write: o_mode %0d before the bus was idle", mode));
+          if (u_harness.mode !== 2'(mid_frame_old)) begin
+            fail($sformatf("mid-frame write: o_mode %0d before the bus was idle", u_harness.mode));
           end
           if (run == BUS_IDLE_BITS) mid_frame_due <= 1'b1;
         end
-        layer.on_sample(sampled_bit);
+        layer.on_sample(u_harness.sampled_bit);
         next_bit = layer.next_bit;
         next_enable = layer.next_enable;
         if (is_loopback(
@@ -367,22 +297,10 @@ module tb_top_modes;
     end
   endtask
 
-  task automatic spi_write(input logic [ADDR_W-1:0] addr, input logic [7:0] value);
-    @(negedge clk);
-    u_spi.write_regs(addr, 1, {56'h0, value});
-  endtask
-
-  task automatic spi_read(input logic [ADDR_W-1:0] addr, output logic [7:0] value);
-    logic [63:0] data;
-    @(negedge clk);
-    u_spi.read_regs(addr, 1, data);
-    value = data[7:0];
-  endtask
-
   task automatic expect_reg(input logic [ADDR_W-1:0] addr, input logic [7:0] mask,
                             input logic [7:0] expected, input string what);
     logic [7:0] value;
-    spi_read(addr, value);
+    u_harness.read_reg(addr, value);
     cases++;
     if ((value & mask) !== expected) begin
       fail($sformatf(
@@ -401,19 +319,19 @@ module tb_top_modes;
     expect_reg(ADDR_STATUS2, 8'h03 << STATUS2_MODE_LSB, 8'(expected) << STATUS2_MODE_LSB, {
                what, ": STATUS2 mode"});
     cases++;
-    if (mode !== 2'(expected)) fail($sformatf("%s: o_mode %0d", what, mode));
+    if (u_harness.mode !== 2'(expected)) fail($sformatf("%s: o_mode %0d", what, u_harness.mode));
   endtask
 
   // Writes SHADOW_MODE on the idle bus and follows the commit
   task automatic commit_mode(input op_mode_e new_mode);
     int waited;
-    spi_write(ADDR_FLAGS, ALL_FLAGS);
+    u_harness.write_reg(ADDR_FLAGS, ALL_FLAGS);
     mode_window = 1'b1;
-    spi_write(ADDR_SHADOW_MODE, 8'(new_mode));
+    u_harness.write_reg(ADDR_SHADOW_MODE, 8'(new_mode));
     // The same mode again changes no pin: give the commit time to come
     if (new_mode == mode_expected) wait_bits(4);
     waited = 0;
-    while ((mode !== 2'(new_mode)) && (waited < COMMIT_WAIT_BITS * BIT_CLOCKS)) begin
+    while ((u_harness.mode !== 2'(new_mode)) && (waited < COMMIT_WAIT_BITS * BIT_CLOCKS)) begin
       @(posedge clk);
       waited++;
     end
@@ -421,7 +339,7 @@ module tb_top_modes;
     mode_expected = new_mode;
     mode_window   = 1'b0;
     cases++;
-    if (mode !== 2'(new_mode)) fail($sformatf("%s never committed", new_mode.name()));
+    if (u_harness.mode !== 2'(new_mode)) fail($sformatf("%s never committed", new_mode.name()));
     wait_bits(2);
     expect_active_mode(new_mode, $sformatf("commit of %s", new_mode.name()));
     expect_reg(ADDR_FLAGS, 8'h18, 8'h10, $sformatf("flags after %s", new_mode.name()));
@@ -610,18 +528,18 @@ module tb_top_modes;
     sent_before = layer.sent.size();
     acker_before = u_acker.engine.received.size();
     layer.log = bus_log;
-    spi_write(ADDR_FLAGS, ALL_FLAGS);
+    u_harness.write_reg(ADDR_FLAGS, ALL_FLAGS);
     layer.queue_frame(frame);
     while (!((layer.state == ST_FRAME) && layer.transmitting() && (layer.tx_pos > MID_FRAME_BIT)))
       @(posedge clk);
     mid_frame_old  = MODE_NORMAL;
     mid_frame_new  = MODE_LISTEN_ONLY;
     mid_frame_done = 1'b0;
-    spi_write(ADDR_SHADOW_MODE, 8'(MODE_LISTEN_ONLY));
+    u_harness.write_reg(ADDR_SHADOW_MODE, 8'(MODE_LISTEN_ONLY));
     mid_frame_pending = 1'b1;
     // ACTIVE_MODE read back to back until the bus has been recessive for a while
     while (!((layer.state != ST_FRAME) && (recessive_run >= READS_STOP_RECESSIVE))) begin
-      spi_read(ADDR_ACTIVE_MODE, value);
+      u_harness.read_reg(ADDR_ACTIVE_MODE, value);
       mid_frame_reads++;
       cases++;
       if (value !== 8'(MODE_NORMAL)) begin
@@ -653,9 +571,9 @@ module tb_top_modes;
     codes[2] = 8'h80 | 8'(MODE_LOOPBACK_INTERNAL);
     codes[3] = 8'($urandom_range(254, MODE_MAX + 2));
     foreach (codes[i]) begin
-      spi_read(ADDR_CONFIG_REFUSED_COUNT, count_before);
-      spi_write(ADDR_FLAGS, ALL_FLAGS);
-      spi_write(ADDR_SHADOW_MODE, codes[i]);
+      u_harness.read_reg(ADDR_CONFIG_REFUSED_COUNT, count_before);
+      u_harness.write_reg(ADDR_FLAGS, ALL_FLAGS);
+      u_harness.write_reg(ADDR_SHADOW_MODE, codes[i]);
       expect_reg(ADDR_STATUS, 8'h01 << STATUS_SHADOW_VALID, 8'h00, $sformatf(
                  "SHADOW_VALID with mode code %02h", codes[i]));
       wait_bits(COMMIT_WAIT_BITS);
@@ -663,7 +581,7 @@ module tb_top_modes;
       expect_reg(ADDR_STATUS, 8'h01 << STATUS_SHADOW_PENDING, 8'h00, $sformatf(
                  "SHADOW_PENDING after the refused code %02h", codes[i]));
       expect_reg(ADDR_SHADOW_MODE, 8'hFF, codes[i], "the shadow keeps the refused code");
-      spi_read(ADDR_CONFIG_REFUSED_COUNT, count_after);
+      u_harness.read_reg(ADDR_CONFIG_REFUSED_COUNT, count_after);
       cases++;
       if (count_after != count_before + 8'd1) begin
         fail($sformatf("CONFIG_REFUSED_COUNT %0d after %0d", count_after, count_before));
@@ -694,10 +612,10 @@ module tb_top_modes;
     layer.report_errors = 1'b0;
     u_remote.reset_node();
     u_acker.reset_node();
-    spi_write(ADDR_FLAGS, ALL_FLAGS);
+    u_harness.write_reg(ADDR_FLAGS, ALL_FLAGS);
     follow_checks = 1'b0;
     @(posedge clk);
-    while (!sample_point) @(posedge clk);
+    while (!u_harness.sample_point) @(posedge clk);
     @(negedge clk);
     override_bit = DOM;
     override_on = 1'b1;
@@ -706,10 +624,10 @@ module tb_top_modes;
     dominant_samples = 0;
     for (waited = 0; waited < RELEASE_BITS * BIT_CLOCKS; waited++) begin
       @(posedge clk);
-      if (!can_tx) run++;
+      if (!u_harness.can_tx) run++;
       else run = 0;
       if (run > longest) longest = run;
-      if (sample_point && (sampled_bit == DOM)) dominant_samples++;
+      if (u_harness.sample_point && (u_harness.sampled_bit == DOM)) dominant_samples++;
     end
     release_clocks[index] = longest;
     cases++;
@@ -745,28 +663,28 @@ module tb_top_modes;
     if (applies) timeout_flags++;
     // A recessive bit ends the release; then a single dominant bit drives normally
     @(posedge clk);
-    while (!sample_point) @(posedge clk);
+    while (!u_harness.sample_point) @(posedge clk);
     @(negedge clk);
     override_bit = REC;
     wait_bits(3);
     expect_reg(ADDR_STATUS, 8'h01 << STATUS_TX_DOM_RELEASE, 8'h00, $sformatf(
                "%s: TX_DOM_RELEASE after a recessive bit", which.name()));
     @(posedge clk);
-    while (!sample_point) @(posedge clk);
+    while (!u_harness.sample_point) @(posedge clk);
     // The other nodes would take the single dominant bit for a start of frame
     u_remote.reset_node();
     u_acker.reset_node();
     @(negedge clk);
     override_bit = DOM;
     @(posedge clk);
-    while (!sample_point) @(posedge clk);
+    while (!u_harness.sample_point) @(posedge clk);
     @(negedge clk);
     override_bit = REC;
     run = 0;
     longest = 0;
     for (waited = 0; waited < 3 * BIT_CLOCKS; waited++) begin
       @(posedge clk);
-      if (!can_tx) run++;
+      if (!u_harness.can_tx) run++;
       else run = 0;
       if (run > longest) longest = run;
     end
@@ -789,7 +707,6 @@ module tb_top_modes;
 
   initial begin
     int  dut_share;
-    real dut_part;
     real other_part;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
@@ -828,16 +745,13 @@ module tb_top_modes;
     u_remote.engine.log = bus_log;
     loop_ns = real'($urandom_range(LOOP_MAX_NS, LOOP_MIN_NS));
     dut_share = $urandom_range(3, 1);
-    dut_part = loop_ns * dut_share / 16.0;
+    u_harness.set_loop_split(loop_ns, dut_share);
+    // The acker sits where the remote does
     other_part = loop_ns * (4 - dut_share) / 16.0;
-    u_dut_xcvr.set_delays(dut_part, dut_part);
-    u_remote_xcvr.set_delays(other_part, other_part);
-    u_acker_xcvr.set_delays(other_part, other_part);
-    u_bus.set_cable(DUT_NODE, dut_part);
-    u_bus.set_cable(REMOTE_NODE, other_part);
-    u_bus.set_cable(ACKER_NODE, other_part);
-    u_dut_xcvr.set_rx_guard(CLOCK_PERIOD_NS, CLOCK_PERIOD_NS / 2.0);
-    u_bus.open_trace({outdir, "/tb_top_modes.vcd"});
+    u_harness.set_remote_delays(ACKER_INDEX, other_part, other_part);
+    u_harness.set_remote_cable(ACKER_INDEX, other_part);
+    u_harness.guard_dut_rxd();
+    u_harness.open_trace({outdir, "/tb_top_modes.vcd"});
     repeat (RESET_CLOCKS) @(posedge clk);
     rst_n <= 1'b1;
     wait_bits(SETTLE_BITS);
@@ -860,13 +774,14 @@ module tb_top_modes;
     rst_n <= 1'b1;
     @(posedge clk);
     cases++;
-    if (mode !== 2'(MODE_NORMAL)) fail($sformatf("o_mode %0d after reset", mode));
+    if (u_harness.mode !== 2'(MODE_NORMAL))
+      fail($sformatf("o_mode %0d after reset", u_harness.mode));
     wait_bits(SETTLE_BITS);
     expect_active_mode(MODE_NORMAL, "after reset in operation");
     layer_frame(random_frame(1'b0), 1'b1);
 
     // The bus trace ends here: the stuck-dominant cases are no frames
-    u_bus.close_trace();
+    u_harness.close_trace();
     u_remote.engine.log = null;
     if (!bus_log.write({outdir, "/tb_top_modes.frames"})) fail("cannot write the frames file");
     timeout_case(0, MODE_NORMAL);
@@ -894,16 +809,15 @@ module tb_top_modes;
   end
 
   // Assertions
-  a_can_tx_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(can_tx))
-  else $error("o_can_tx unknown");
 
   a_mode_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(mode))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(u_harness.mode))
   else $error("o_mode unknown");
 
   a_sampled_known :
-  assert property (@(posedge clk) disable iff (!rst_n) sample_point |-> !$isunknown(sampled_bit))
+  assert property (@(posedge clk) disable iff (!rst_n) u_harness.sample_point |-> !$isunknown(
+      u_harness.sampled_bit
+  ))
   else $error("o_sampled_bit unknown at a sample point");
 
 endmodule

@@ -14,9 +14,6 @@ module tb_top_rate_offset;
   localparam int BIT_CLOCKS = BIT_QUANTA * DEFAULT_PRESCALER;
   localparam int SJW_CLOCKS = DEFAULT_SJW * DEFAULT_PRESCALER;
   localparam real BIT_NS = CLOCK_PERIOD_NS * BIT_CLOCKS;
-  localparam int NODES = 2;
-  localparam int DUT_NODE = 0;
-  localparam int REMOTE_NODE = 1;
   localparam int PHASES = 2;
   localparam real OFFSET_PPM[PHASES] = '{10000.0, -10000.0};
   localparam int RANDOM_FRAMES = 16;
@@ -35,10 +32,8 @@ module tb_top_rate_offset;
   localparam int LOOP_MAX_NS = 400;
   // The loop is cut in quarters; the DUT side takes 1 to 3 of them, split evenly over its TXD,
   // RXD and cable both ways (share x T / 16 each)
-  localparam int QUARTERS = 4;
   localparam int SHARE_MIN = 1;
   localparam int SHARE_MAX = 3;
-  localparam int REG16_BYTES = 2;
   // Runs without and then with triple sampling
   localparam int SAM_STATES = 2;
   localparam int SAM_CONFIG_WAIT_BITS = 14;
@@ -46,99 +41,27 @@ module tb_top_rate_offset;
   logic clk;
   logic rst_n;
 
-  // DUT pins
   logic can_rx;
-  logic can_tx;
-  logic spi_sclk;
-  logic spi_cs_n;
-  logic spi_mosi;
-  logic spi_miso;
-  logic spi_miso_oe;
-  logic tx_bit;
-  logic tx_enable;
-  logic tx_point;
-  logic sample_point;
-  logic sampled_bit;
-  logic bit_error;
-  logic hard_sync;
-  logic resync;
-  logic bus_idle;
-  logic hs_enabled;
-  logic irq;
-  logic [1:0] mode;
 
   // Bus side
   logic remote_txd;
   logic remote_rxd;
-  logic [NODES-1:0] bus_tx;
-  logic [NODES-1:0] bus_rx;
-  logic bus_line;
 
-  olive_sync_top u_dut (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_can_rx      (can_rx),
-      .o_can_tx      (can_tx),
-      .i_spi_sclk    (spi_sclk),
-      .i_spi_cs_n    (spi_cs_n),
-      .i_spi_mosi    (spi_mosi),
-      .o_spi_miso    (spi_miso),
-      .o_spi_miso_oe (spi_miso_oe),
-      .i_tx_bit      (tx_bit),
-      .i_tx_enable   (tx_enable),
-      .o_tx_point    (tx_point),
-      .o_sample_point(sample_point),
-      .o_sampled_bit (sampled_bit),
-      .o_bit_error   (bit_error),
-      .o_hard_sync   (hard_sync),
-      .o_resync      (resync),
-      .o_bus_idle    (bus_idle),
-      .o_hs_enabled  (hs_enabled),
-      .o_irq         (irq),
-      .o_mode        (mode)
-  );
-
-  olive_sync_tb_bitstream #(
-      .NAME("dut")
-  ) u_stream (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_tx_point    (tx_point),
-      .i_sample_point(sample_point),
-      .i_sampled_bit (sampled_bit),
-      .i_bit_error   (bit_error),
-      .i_can_tx      (can_tx),
-      .o_tx_bit      (tx_bit),
-      .o_tx_enable   (tx_enable)
-  );
-
-  olive_sync_tb_spi_master u_spi (
-      .o_sclk(spi_sclk),
-      .o_cs_n(spi_cs_n),
-      .o_mosi(spi_mosi),
-      .i_miso(spi_miso)
-  );
-
-  olive_sync_tb_transceiver u_dut_xcvr (
-      .i_txd   (can_tx),
-      .o_bus_tx(bus_tx[DUT_NODE]),
-      .i_bus_rx(bus_rx[DUT_NODE]),
-      .o_rxd   (can_rx)
-  );
-
-  olive_sync_tb_transceiver u_remote_xcvr (
-      .i_txd   (remote_txd),
-      .o_bus_tx(bus_tx[REMOTE_NODE]),
-      .i_bus_rx(bus_rx[REMOTE_NODE]),
-      .o_rxd   (remote_rxd)
-  );
-
-  olive_sync_tb_bus #(
-      .NODES(NODES)
-  ) u_bus (
-      .i_tx  (bus_tx),
-      .o_rx  (bus_rx),
-      .o_line(bus_line)
+  olive_sync_tb_harness #(
+      .NAME           ("tb_top_rate_offset"),
+      .WATCHDOG_CLOCKS(WATCHDOG_CLOCKS),
+      .STREAM         (1'b1),
+      .REMOTES        (1)
+  ) u_harness (
+      .o_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_can_rx    (can_rx),
+      .i_tx_bit    (1'b1),
+      .i_tx_enable (1'b0),
+      .o_xcvr_rxd  (can_rx),
+      .i_remote_txd(remote_txd),
+      .o_remote_rxd(remote_rxd),
+      .o_bus_line  ()
   );
 
   olive_sync_tb_remote_node #(
@@ -147,19 +70,6 @@ module tb_top_rate_offset;
       .i_rxd(remote_rxd),
       .o_txd(remote_txd)
   );
-
-  // Clock and watchdog
-  initial begin
-    clk = 1'b0;
-    forever #(CLOCK_PERIOD_NS / 2.0) clk = ~clk;
-  end
-
-  int watchdog_clocks;
-  initial watchdog_clocks = 0;
-  always @(posedge clk) begin
-    watchdog_clocks++;
-    if (watchdog_clocks > WATCHDOG_CLOCKS) $fatal(1, "tb_top_rate_offset: watchdog expired");
-  end
 
   // Phase error of every applied correction: the interval between two sample points that holds
   // an o_resync, minus the nominal bit length N. A full correction moves the next sample point by
@@ -183,11 +93,11 @@ module tb_top_rate_offset;
       interval_clocks <= 0;
       interval_resync <= 1'b0;
       interval_hard_sync <= 1'b0;
-    end else if (sample_point) begin
-      if (interval_valid && measuring && !interval_hard_sync && !hard_sync) begin
+    end else if (u_harness.sample_point) begin
+      if (interval_valid && measuring && !interval_hard_sync && !u_harness.hard_sync) begin
         int phase_clocks;
         phase_clocks = interval_clocks + 1 - BIT_CLOCKS;
-        if (interval_resync || resync) begin
+        if (interval_resync || u_harness.resync) begin
           corrections++;
           if (phase_clocks < 0) phase_clocks = -phase_clocks;
           // A shift of exactly SJW x P is a full correction of that size or a limited one
@@ -211,8 +121,8 @@ module tb_top_rate_offset;
       interval_hard_sync <= 1'b0;
     end else begin
       interval_clocks <= interval_clocks + 1;
-      if (resync) interval_resync <= 1'b1;
-      if (hard_sync) interval_hard_sync <= 1'b1;
+      if (u_harness.resync) interval_resync <= 1'b1;
+      if (u_harness.hard_sync) interval_hard_sync <= 1'b1;
     end
   end
 
@@ -233,13 +143,13 @@ module tb_top_rate_offset;
   task automatic wait_quiet(input string what, input int frames);
     int waited;
     waited = 0;
-    while (!(u_remote.engine.quiet() && u_stream.engine.quiet())) begin
+    while (!(u_remote.engine.quiet() && u_harness.u_stream.engine.quiet())) begin
       wait_bits(1);
       waited++;
       if (waited > FRAME_WAIT_BITS * frames) begin
         errors++;
         $display("ERROR %s: traffic did not finish (remote %s, dut %s)", what,
-                 u_remote.engine.state.name(), u_stream.engine.state.name());
+                 u_remote.engine.state.name(), u_harness.u_stream.engine.state.name());
         return;
       end
     end
@@ -292,27 +202,18 @@ module tb_top_rate_offset;
     next_index = sent.size();
   endtask
 
-  // SPI pins change on falling clock edges only, away from the sampling edge
-  task automatic read_reg8(input logic [ADDR_W-1:0] addr, output logic [7:0] value);
-    logic [63:0] data;
-    @(negedge clk);
-    u_spi.read_regs(addr, 1, data);
-    value = data[7:0];
-  endtask
-
   // Writes SHADOW_SAM on the idle bus and checks that the commit made it active
   task automatic set_sam(input logic [7:0] sam_value);
     logic [7:0] value;
-    @(negedge clk);
-    u_spi.write_regs(ADDR_SHADOW_SAM, 1, {56'h0, sam_value});
+    u_harness.write_reg(ADDR_SHADOW_SAM, sam_value);
     wait_bits(SAM_CONFIG_WAIT_BITS);
-    read_reg8(ADDR_ACTIVE_SAM, value);
+    u_harness.read_reg(ADDR_ACTIVE_SAM, value);
     cases++;
     if (value !== sam_value) begin
       errors++;
       $display("ERROR ACTIVE_SAM %02h, expected %02h", value, sam_value);
     end
-    read_reg8(ADDR_STATUS2, value);
+    u_harness.read_reg(ADDR_STATUS2, value);
     cases++;
     if (value !== (sam_value << STATUS2_SAM)) begin
       errors++;
@@ -322,16 +223,9 @@ module tb_top_rate_offset;
 
   // Everything counted as a sampling error so far
   function automatic int errors_so_far();
-    return errors + u_stream.errors + u_stream.engine.error_count + u_remote.engine.error_count
-        + (u_stream.bit_errors_seen - u_stream.bit_errors_ack);
+    return errors + u_harness.u_stream.errors + u_harness.u_stream.engine.error_count + u_remote.engine.error_count
+        + (u_harness.u_stream.bit_errors_seen - u_harness.u_stream.bit_errors_ack);
   endfunction
-
-  task automatic read_reg16(input logic [ADDR_W-1:0] addr, output int value);
-    logic [8*REG16_BYTES-1:0] data;
-    @(negedge clk);
-    u_spi.read_regs(addr, REG16_BYTES, data);
-    value = int'(data[8*REG16_BYTES-1:0]);
-  endtask
 
   int remote_index;
   int dut_index;
@@ -348,12 +242,10 @@ module tb_top_rate_offset;
   int errors_after_runs;
 
   initial begin
-    int  dut_share;
-    int  corrections_before;
-    real dut_part;
-    real remote_part;
-    int  phase_error_reg;
-    int  limited_reg;
+    int dut_share;
+    int corrections_before;
+    int phase_error_reg;
+    int limited_reg;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
     void'($urandom(seed));
@@ -383,19 +275,14 @@ module tb_top_rate_offset;
                STUFF_EDGE_GAP_MAX);
     end
     #1;
-    u_stream.engine.log = bus_log;
+    u_harness.u_stream.engine.log = bus_log;
     u_remote.engine.log = bus_log;
     loop_ns = real'($urandom_range(LOOP_MAX_NS, LOOP_MIN_NS));
     // The DUT side takes dut_share quarters of the loop: TXD, RXD and its cable both ways
     dut_share = $urandom_range(SHARE_MAX, SHARE_MIN);
-    dut_part = loop_ns * dut_share / (QUARTERS * QUARTERS);
-    remote_part = loop_ns * (QUARTERS - dut_share) / (QUARTERS * QUARTERS);
-    u_dut_xcvr.set_delays(dut_part, dut_part);
-    u_remote_xcvr.set_delays(remote_part, remote_part);
-    u_bus.set_cable(DUT_NODE, dut_part);
-    u_bus.set_cable(REMOTE_NODE, remote_part);
-    u_dut_xcvr.set_rx_guard(CLOCK_PERIOD_NS, CLOCK_PERIOD_NS / 2.0);
-    u_bus.open_trace({outdir, "/tb_top_rate_offset.vcd"});
+    u_harness.set_loop_split(loop_ns, dut_share);
+    u_harness.guard_dut_rxd();
+    u_harness.open_trace({outdir, "/tb_top_rate_offset.vcd"});
     repeat (RESET_CLOCKS) @(posedge clk);
     rst_n <= 1'b1;
     wait_bits(SETTLE_BITS);
@@ -409,7 +296,7 @@ module tb_top_rate_offset;
       if (run == PHASES) begin
         // Figures without triple sampling, as measured before it is switched on
         off_frames = frames_checked;
-        off_bits = u_stream.engine.bits_sampled;
+        off_bits = u_harness.u_stream.engine.bits_sampled;
         off_phase_error_max = phase_error_max_clocks;
         off_corrections = corrections;
         off_at_sjw = corrections_at_sjw;
@@ -438,8 +325,8 @@ module tb_top_rate_offset;
       wait_quiet("remote frames", frames.size());
       measuring = 1'b0;
       // Snapshot registers of the receive part; the own ACK echo is among the edges they count
-      read_reg16(ADDR_PHASE_ERROR_MAX_LO, phase_error_reg);
-      read_reg16(ADDR_RESYNC_LIMITED_COUNT_LO, limited_reg);
+      u_harness.read_reg16(ADDR_PHASE_ERROR_MAX_LO, phase_error_reg);
+      u_harness.read_reg16(ADDR_RESYNC_LIMITED_COUNT_LO, limited_reg);
       $write("PHASE sam=%0d offset_ppm=%0.0f frames=%0d resyncs=%0d ", sam, OFFSET_PPM[phase],
              frames.size(), corrections - corrections_before);
       $write("max_phase_error=%0d clocks (%0.0f ns) ", phase_error_phase_max_clocks,
@@ -454,28 +341,31 @@ module tb_top_rate_offset;
                  phase_error_reg, phase_error_phase_max_clocks);
       end
       // The DUT sends a few frames back; the remote acknowledges them from its own timing
-      u_stream.engine.queue_frame(worst_frames[$urandom_range(worst_frames.size()-1, 0)]);
-      for (int i = 1; i < DUT_FRAMES; i++) u_stream.engine.queue_frame(random_frame(1'b1));
+      u_harness.u_stream.engine.queue_frame(worst_frames[$urandom_range(worst_frames.size()-1, 0)]);
+      for (int i = 1; i < DUT_FRAMES; i++)
+      u_harness.u_stream.engine.queue_frame(random_frame(1'b1));
       wait_quiet("dut frames", DUT_FRAMES);
-      check_delivery("remote to dut", u_remote.engine.sent, u_stream.engine.received, remote_index);
-      check_delivery("dut to remote", u_stream.engine.sent, u_remote.engine.received, dut_index);
+      check_delivery("remote to dut", u_remote.engine.sent, u_harness.u_stream.engine.received,
+                     remote_index);
+      check_delivery("dut to remote", u_harness.u_stream.engine.sent, u_remote.engine.received,
+                     dut_index);
     end
 
-    bits_checked = u_stream.engine.bits_sampled;
-    cases += bits_checked + u_stream.checks + corrections + plain_bits;
+    bits_checked = u_harness.u_stream.engine.bits_sampled;
+    cases += bits_checked + u_harness.u_stream.checks + corrections + plain_bits;
     sam_errors = errors_so_far() - off_errors;
-    errors += u_stream.errors + u_stream.engine.error_count + u_remote.engine.error_count;
+    errors += u_harness.u_stream.errors + u_harness.u_stream.engine.error_count + u_remote.engine.error_count;
     errors_after_runs = errors;
-    if (u_stream.bit_errors_seen != u_stream.bit_errors_ack) begin
+    if (u_harness.u_stream.bit_errors_seen != u_harness.u_stream.bit_errors_ack) begin
       errors++;
       $display("ERROR %0d bit errors outside the ACK slot of own frames",
-               u_stream.bit_errors_seen - u_stream.bit_errors_ack);
+               u_harness.u_stream.bit_errors_seen - u_harness.u_stream.bit_errors_ack);
     end
     if (frames_checked == 0) begin
       errors++;
       $display("ERROR no frame checked");
     end
-    u_bus.close_trace();
+    u_harness.close_trace();
     if (!bus_log.write({outdir, "/tb_top_rate_offset.frames"})) begin
       errors++;
       $display("ERROR cannot write the frames file");
@@ -503,12 +393,6 @@ module tb_top_rate_offset;
   end
 
   // Assertions
-  a_can_tx_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(can_tx))
-  else $error("o_can_tx unknown");
 
-  a_sampled_known :
-  assert property (@(posedge clk) disable iff (!rst_n) sample_point |-> !$isunknown(sampled_bit))
-  else $error("o_sampled_bit unknown at a sample point");
 
 endmodule

@@ -28,9 +28,6 @@ module tb_top_sam;
   // short enough to stay clear of the neighbouring samples one quantum away on either side
   localparam int WIDTH_MIN_NS = (TQ_CLOCKS + 1) * CLOCK_NS + 1;
   localparam int WIDTH_MAX_NS = 2 * TQ_CLOCKS * CLOCK_NS - 10;
-  localparam int NODES = 2;
-  localparam int DUT_NODE = 0;
-  localparam int REMOTE_NODE = 1;
   localparam int RANDOM_FRAMES = 6;
   localparam int SECOND_BATCH_FRAMES = 4;
   localparam int TEETH_FRAMES = 4;
@@ -50,104 +47,33 @@ module tb_top_sam;
   logic rst_n;
 
   logic can_rx;
-  logic can_tx;
-  logic spi_sclk;
-  logic spi_cs_n;
-  logic spi_mosi;
-  logic spi_miso;
-  logic spi_miso_oe;
-  logic tx_bit;
-  logic tx_enable;
-  logic tx_point;
-  logic sample_point;
-  logic sampled_bit;
-  logic bit_error;
-  logic hard_sync;
-  logic resync;
-  logic bus_idle;
-  logic hs_enabled;
-  logic irq;
-  logic [1:0] mode;
 
   logic dut_rxd;
   logic noise_flip;
   logic remote_txd;
   logic remote_rxd;
-  logic [NODES-1:0] bus_tx;
-  logic [NODES-1:0] bus_rx;
-  logic bus_line;
 
   // The noise acts on the DUT's receive line only: the bus and the remote stay clean
   assign can_rx = dut_rxd ^ noise_flip;
 
-  olive_sync_top u_dut (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_can_rx      (can_rx),
-      .o_can_tx      (can_tx),
-      .i_spi_sclk    (spi_sclk),
-      .i_spi_cs_n    (spi_cs_n),
-      .i_spi_mosi    (spi_mosi),
-      .o_spi_miso    (spi_miso),
-      .o_spi_miso_oe (spi_miso_oe),
-      .i_tx_bit      (tx_bit),
-      .i_tx_enable   (tx_enable),
-      .o_tx_point    (tx_point),
-      .o_sample_point(sample_point),
-      .o_sampled_bit (sampled_bit),
-      .o_bit_error   (bit_error),
-      .o_hard_sync   (hard_sync),
-      .o_resync      (resync),
-      .o_bus_idle    (bus_idle),
-      .o_hs_enabled  (hs_enabled),
-      .o_irq         (irq),
-      .o_mode        (mode)
-  );
-
-  olive_sync_tb_bitstream #(
-      .NAME("dut")
-  ) u_stream (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_tx_point    (tx_point),
-      .i_sample_point(sample_point),
-      .i_sampled_bit (sampled_bit),
-      .i_bit_error   (bit_error),
-      .i_can_tx      (can_tx),
-      .o_tx_bit      (tx_bit),
-      .o_tx_enable   (tx_enable)
-  );
-
-  olive_sync_tb_spi_master u_spi (
-      .o_sclk(spi_sclk),
-      .o_cs_n(spi_cs_n),
-      .o_mosi(spi_mosi),
-      .i_miso(spi_miso)
+  olive_sync_tb_harness #(
+      .NAME           ("tb_top_sam"),
+      .WATCHDOG_CLOCKS(WATCHDOG_CLOCKS),
+      .STREAM         (1'b1),
+      .REMOTES        (1)
+  ) u_harness (
+      .o_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_can_rx    (can_rx),
+      .i_tx_bit    (1'b1),
+      .i_tx_enable (1'b0),
+      .o_xcvr_rxd  (can_rx),
+      .i_remote_txd(remote_txd),
+      .o_remote_rxd(remote_rxd),
+      .o_bus_line  ()
   );
 
   olive_sync_tb_noise u_noise (.o_flip(noise_flip));
-
-  olive_sync_tb_transceiver u_dut_xcvr (
-      .i_txd   (can_tx),
-      .o_bus_tx(bus_tx[DUT_NODE]),
-      .i_bus_rx(bus_rx[DUT_NODE]),
-      .o_rxd   (dut_rxd)
-  );
-
-  olive_sync_tb_transceiver u_remote_xcvr (
-      .i_txd   (remote_txd),
-      .o_bus_tx(bus_tx[REMOTE_NODE]),
-      .i_bus_rx(bus_rx[REMOTE_NODE]),
-      .o_rxd   (remote_rxd)
-  );
-
-  olive_sync_tb_bus #(
-      .NODES(NODES)
-  ) u_bus (
-      .i_tx  (bus_tx),
-      .o_rx  (bus_rx),
-      .o_line(bus_line)
-  );
 
   olive_sync_tb_remote_node #(
       .NAME("remote")
@@ -155,18 +81,6 @@ module tb_top_sam;
       .i_rxd(remote_rxd),
       .o_txd(remote_txd)
   );
-
-  initial begin
-    clk = 1'b0;
-    forever #(CLOCK_PERIOD_NS / 2.0) clk = ~clk;
-  end
-
-  int watchdog_clocks;
-  initial watchdog_clocks = 0;
-  always @(posedge clk) begin
-    watchdog_clocks++;
-    if (watchdog_clocks > WATCHDOG_CLOCKS) $fatal(1, "tb_top_sam: watchdog expired");
-  end
 
   int errors;
   int cases;
@@ -198,7 +112,7 @@ module tb_top_sam;
       grid_pos   = 0;
       rxd_prev   = 1'b1;
     end else begin
-      if (rxd_prev && !dut_rxd && can_tx) begin
+      if (rxd_prev && !dut_rxd && u_harness.can_tx) begin
         grid_pos   = 0;
         grid_valid = 1'b1;
       end else begin
@@ -258,9 +172,9 @@ module tb_top_sam;
     if (!rst_n) begin
       in_frame <= 1'b0;
       recessive_run <= 0;
-    end else if (sample_point) begin
+    end else if (u_harness.sample_point) begin
       if (!in_frame) begin
-        if ((sampled_bit == DOM) && (recessive_run >= HS_RECESSIVE_BITS)
+        if ((u_harness.sampled_bit == DOM) && (recessive_run >= HS_RECESSIVE_BITS)
             && (expected_frames.size() > 0)) begin
           build_expected(expected_frames[0]);
           in_frame  <= 1'b1;
@@ -269,10 +183,10 @@ module tb_top_sam;
         end
       end else begin
         bits_compared++;
-        if (sampled_bit !== expected_bits[frame_bit]) begin
+        if (u_harness.sampled_bit !== expected_bits[frame_bit]) begin
           bit_mismatches++;
           $display("MISMATCH frame %s bit %0d: sampled %b, expected %b at %0.0f ns",
-                   expected_frames[0].to_string(), frame_bit, sampled_bit,
+                   expected_frames[0].to_string(), frame_bit, u_harness.sampled_bit,
                    expected_bits[frame_bit], $realtime);
           // The remote sends the frame again after the error frame
           in_frame <= 1'b0;
@@ -285,7 +199,7 @@ module tb_top_sam;
           frame_bit <= frame_bit + 1;
         end
       end
-      recessive_run <= (sampled_bit == REC) ? recessive_run + 1 : 0;
+      recessive_run <= (u_harness.sampled_bit == REC) ? recessive_run + 1 : 0;
     end
   end
 
@@ -302,7 +216,7 @@ module tb_top_sam;
   task automatic wait_quiet(input string what, input int frames);
     int waited;
     waited = 0;
-    while (!(u_remote.engine.quiet() && u_stream.engine.quiet())) begin
+    while (!(u_remote.engine.quiet() && u_harness.u_stream.engine.quiet())) begin
       wait_bits(1);
       waited++;
       if (waited > FRAME_WAIT_BITS * frames) begin
@@ -310,7 +224,7 @@ module tb_top_sam;
              "%s: traffic did not finish (remote %s, dut %s)",
              what,
              u_remote.engine.state.name(),
-             u_stream.engine.state.name()
+             u_harness.u_stream.engine.state.name()
              ));
         return;
       end
@@ -318,23 +232,15 @@ module tb_top_sam;
     wait_bits(HS_RECESSIVE_BITS);
   endtask
 
-  task automatic read_reg8(input logic [ADDR_W-1:0] addr, output logic [7:0] value);
-    logic [63:0] data;
-    @(negedge clk);
-    u_spi.read_regs(addr, 1, data);
-    value = data[7:0];
-  endtask
-
   // Writes SHADOW_SAM on the idle bus and checks that the commit made it active
   task automatic set_sam(input logic [7:0] sam_value);
     logic [7:0] value;
-    @(negedge clk);
-    u_spi.write_regs(ADDR_SHADOW_SAM, 1, {56'h0, sam_value});
+    u_harness.write_reg(ADDR_SHADOW_SAM, sam_value);
     wait_bits(SAM_CONFIG_WAIT_BITS);
-    read_reg8(ADDR_ACTIVE_SAM, value);
+    u_harness.read_reg(ADDR_ACTIVE_SAM, value);
     cases++;
     if (value !== sam_value) fail($sformatf("ACTIVE_SAM %02h, expected %02h", value, sam_value));
-    read_reg8(ADDR_STATUS2, value);
+    u_harness.read_reg(ADDR_STATUS2, value);
     cases++;
     if (value !== (sam_value << STATUS2_SAM)) begin
       fail($sformatf("STATUS2 %02h, expected %02h", value, sam_value << STATUS2_SAM));
@@ -352,7 +258,7 @@ module tb_top_sam;
   task automatic check_delivery(input string what);
     for (int i = remote_index; i < u_remote.engine.sent.size(); i++) begin
       cases++;
-      if ((i >= u_stream.engine.received.size()) || !u_stream.engine.received[i].equals(
+      if ((i >= u_harness.u_stream.engine.received.size()) || !u_harness.u_stream.engine.received[i].equals(
               u_remote.engine.sent[i]
           )) begin
         fail($sformatf(
@@ -360,17 +266,17 @@ module tb_top_sam;
              what,
              i,
              u_remote.engine.sent[i].to_string(),
-             (i < u_stream.engine.received.size()) ?
-                           u_stream.engine.received[i].to_string() : "nothing"
+             (i < u_harness.u_stream.engine.received.size()) ?
+                           u_harness.u_stream.engine.received[i].to_string() : "nothing"
              ));
       end
     end
-    if (u_stream.engine.received.size() != u_remote.engine.sent.size()) begin
+    if (u_harness.u_stream.engine.received.size() != u_remote.engine.sent.size()) begin
       fail($sformatf(
            "%s: %0d frames sent, %0d received",
            what,
            u_remote.engine.sent.size(),
-           u_stream.engine.received.size()
+           u_harness.u_stream.engine.received.size()
            ));
     end
     remote_index = u_remote.engine.sent.size();
@@ -405,8 +311,6 @@ module tb_top_sam;
   initial begin
     can_frame frames[$];
     int dut_share;
-    real dut_part;
-    real remote_part;
     int stream_errors_before;
     int engine_errors_before;
     int bit_errors_outside_ack;
@@ -432,16 +336,11 @@ module tb_top_sam;
     #1;
     u_remote.engine.log = bus_log;
     u_remote.set_ppm(0.0);
-    loop_ns = real'($urandom_range(LOOP_MAX_NS, LOOP_MIN_NS));
+    loop_ns   = real'($urandom_range(LOOP_MAX_NS, LOOP_MIN_NS));
     dut_share = $urandom_range(3, 1);
-    dut_part = loop_ns * dut_share / 16.0;
-    remote_part = loop_ns * (4 - dut_share) / 16.0;
-    u_dut_xcvr.set_delays(dut_part, dut_part);
-    u_remote_xcvr.set_delays(remote_part, remote_part);
-    u_bus.set_cable(DUT_NODE, dut_part);
-    u_bus.set_cable(REMOTE_NODE, remote_part);
-    u_dut_xcvr.set_rx_guard(CLOCK_PERIOD_NS, CLOCK_PERIOD_NS / 2.0);
-    u_bus.open_trace({outdir, "/tb_top_sam.vcd"});
+    u_harness.set_loop_split(loop_ns, dut_share);
+    u_harness.guard_dut_rxd();
+    u_harness.open_trace({outdir, "/tb_top_sam.vcd"});
     repeat (RESET_CLOCKS) @(posedge clk);
     rst_n <= 1'b1;
     wait_bits(SETTLE_BITS);
@@ -462,7 +361,7 @@ module tb_top_sam;
     repeat (RESET_CLOCKS) @(posedge clk);
     rst_n <= 1'b1;
     wait_bits(SETTLE_BITS);
-    read_reg8(ADDR_ACTIVE_SAM, value);
+    u_harness.read_reg(ADDR_ACTIVE_SAM, value);
     cases++;
     if (value !== 8'h00) fail($sformatf("ACTIVE_SAM %02h after reset, expected 00", value));
     set_sam(8'h01);
@@ -484,19 +383,19 @@ module tb_top_sam;
     end
     if (on_mismatches != 0) fail($sformatf("%0d sampled bits changed by noise", on_mismatches));
     mismatch_base = bit_mismatches;
-    bit_errors_outside_ack = u_stream.bit_errors_seen - u_stream.bit_errors_ack;
+    bit_errors_outside_ack = u_harness.u_stream.bit_errors_seen - u_harness.u_stream.bit_errors_ack;
     if (bit_errors_outside_ack != 0) fail($sformatf("%0d bit errors", bit_errors_outside_ack));
-    errors += u_stream.errors + u_stream.engine.error_count + u_remote.engine.error_count;
-    stream_errors_before = u_stream.errors;
-    engine_errors_before = u_stream.engine.error_count + u_remote.engine.error_count;
+    errors += u_harness.u_stream.errors + u_harness.u_stream.engine.error_count + u_remote.engine.error_count;
+    stream_errors_before = u_harness.u_stream.errors;
+    engine_errors_before = u_harness.u_stream.engine.error_count + u_remote.engine.error_count;
 
     // The bus trace ends here: the corrupted frames below end in error frames
-    u_bus.close_trace();
+    u_harness.close_trace();
     u_remote.engine.log = null;
     if (!bus_log.write({outdir, "/tb_top_sam.frames"})) fail("cannot write the frames file");
 
     // SAM on, one pulse over two samples: the majority follows it
-    u_stream.engine.report_errors = 1'b0;
+    u_harness.u_stream.engine.report_errors = 1'b0;
     u_remote.engine.report_errors = 1'b0;
     frames.delete();
     frames.push_back(random_frame(1'b1));
@@ -510,14 +409,14 @@ module tb_top_sam;
     noise_pair = 1'b0;
     stop_noise_on_mismatch = 1'b0;
     pair_mismatches = bit_mismatches - mismatch_base;
-    pair_errors = u_stream.engine.error_count + u_remote.engine.error_count - engine_errors_before;
+    pair_errors = u_harness.u_stream.engine.error_count + u_remote.engine.error_count - engine_errors_before;
     cases++;
     if (pair_pulses == 0) fail("no pulse placed over two samples");
     if (pair_mismatches == 0) fail("a pulse over two samples with SAM on changed no bit");
     if (pair_errors == 0) fail("a pulse over two samples with SAM on raised no frame error");
     check_delivery("triple sampling, one pulse over two samples");
-    engine_errors_before = u_stream.engine.error_count + u_remote.engine.error_count;
-    u_stream.engine.report_errors = 1'b1;
+    engine_errors_before = u_harness.u_stream.engine.error_count + u_remote.engine.error_count;
+    u_harness.u_stream.engine.report_errors = 1'b1;
     u_remote.engine.report_errors = 1'b1;
     mismatch_base = bit_mismatches;
 
@@ -539,12 +438,12 @@ module tb_top_sam;
     if (off_side_mismatches != 0) begin
       fail($sformatf("%0d bits changed by pulses off the sample point", off_side_mismatches));
     end
-    errors += u_stream.engine.error_count + u_remote.engine.error_count - engine_errors_before;
-    engine_errors_before = u_stream.engine.error_count + u_remote.engine.error_count;
+    errors += u_harness.u_stream.engine.error_count + u_remote.engine.error_count - engine_errors_before;
+    engine_errors_before = u_harness.u_stream.engine.error_count + u_remote.engine.error_count;
 
     // SAM off, pulses on the sample point: the first one must change a bit; the error frame and
     // the retransmission that follow are the nodes' business, the noise stops at the change
-    u_stream.engine.report_errors = 1'b0;
+    u_harness.u_stream.engine.report_errors = 1'b0;
     u_remote.engine.report_errors = 1'b0;
     frames.delete();
     frames.push_back(random_frame(1'b1));
@@ -557,21 +456,21 @@ module tb_top_sam;
     noise_on = 1'b0;
     off_sp_pulses = pulses[SAMPLE_POINT];
     off_sp_mismatches = bit_mismatches - mismatch_base;
-    off_sp_errors = u_stream.engine.error_count + u_remote.engine.error_count
+    off_sp_errors = u_harness.u_stream.engine.error_count + u_remote.engine.error_count
         - engine_errors_before;
     cases++;
     if (off_sp_mismatches == 0) fail("pulses on the sample point without SAM changed no bit");
     if (off_sp_errors == 0) fail("pulses on the sample point without SAM raised no frame error");
     // The frame goes through once the noise has stopped
-    if ((u_remote.engine.sent.size() != u_stream.engine.received.size())
+    if ((u_remote.engine.sent.size() != u_harness.u_stream.engine.received.size())
         || (u_remote.engine.sent.size() == 0)
-        || !u_stream.engine.received[$].equals(
+        || !u_harness.u_stream.engine.received[$].equals(
             frames[0]
         )) begin
       fail("the frame was not received after the noise stopped");
     end
-    errors += u_stream.errors - stream_errors_before;
-    cases += bits_compared + frames_compared + u_stream.checks;
+    errors += u_harness.u_stream.errors - stream_errors_before;
+    cases += bits_compared + frames_compared + u_harness.u_stream.checks;
 
     $write("FIGURE tb_top_sam sam_on_corrupted_bits=%0d target=0 frames=%0d bits=%0d ",
            on_mismatches, on_frames, on_bits);
@@ -589,16 +488,10 @@ module tb_top_sam;
   end
 
   // Assertions
-  a_can_tx_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(can_tx))
-  else $error("o_can_tx unknown");
 
-  a_sampled_known :
-  assert property (@(posedge clk) disable iff (!rst_n) sample_point |-> !$isunknown(sampled_bit))
-  else $error("o_sampled_bit unknown at a sample point");
 
   a_mode_normal :
-  assert property (@(posedge clk) disable iff (!rst_n) mode == MODE_NORMAL)
+  assert property (@(posedge clk) disable iff (!rst_n) u_harness.mode == MODE_NORMAL)
   else $error("o_mode not NORMAL with only triple sampling written");
 
 endmodule
