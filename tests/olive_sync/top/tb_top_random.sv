@@ -17,7 +17,7 @@ module tb_top_random;
   localparam int DOM_TIMEOUT = 1200;
   localparam int SPI_MAX = 6;
   localparam int CLK_NS = 25;
-  localparam real HALF_CLK_NS = 12.5;
+  localparam real LOOP_EDGE_OFFSET_NS = 0.5;
   localparam longint RUN_CYCLES = 2_000_000;
   // An episode on the longest bit may run on after the end of the run
   localparam longint WATCHDOG_CYCLES = RUN_CYCLES + 1_000_000;
@@ -55,55 +55,37 @@ module tb_top_random;
   } error_kind_e;
 
   // ---------------------------------------------------------------------------------------------
-  // Clock, pins and bus
+  // Bench pins and the shared harness
   // ---------------------------------------------------------------------------------------------
   logic clk;
   logic rst_n;
   logic remote_line;
-  logic echo_line;
   logic noise_flip;
   logic can_rx;
-  logic spi_sclk;
-  logic spi_cs_n;
-  logic spi_mosi;
-  logic spi_miso;
-  logic spi_miso_oe;
   logic tx_bit;
   logic tx_enable;
-  logic can_tx;
-  logic tx_point;
-  logic sample_point;
-  logic sampled_bit;
-  logic bit_error;
-  logic hard_sync;
-  logic resync;
-  logic bus_idle;
-  logic hs_enabled;
-  logic irq;
-  logic [1:0] mode;
   int loop_delay_ns;
+  // The DUT transceiver's RXD: the bus junction, where the DUT's own TXD arrives after its loop
+  // delay and the remote nodes' TXD without delay
+  logic xcvr_rxd;
   // Remote CAN nodes: on the bus only while connected, for an error-traffic episode
   logic [REMOTE_NODES-1:0] node_txd;
+  logic [REMOTE_NODES-1:0] node_bus_txd;
+  logic [REMOTE_NODES-1:0] node_bus_rxd;
+  logic [REMOTE_NODES-1:0] nodes_rxd;
   logic nodes_connected;
-  logic nodes_line;
-  logic nodes_at_dut;
-  logic nodes_rxd;
 
-  initial begin
-    // rising edges at 12.5 ns + k x 25 ns, half a nanosecond away from every stimulus edge
-    clk = 1'b0;
-    #(HALF_CLK_NS * 1ns);
-    clk = 1'b1;
-    forever #(HALF_CLK_NS * 1ns) clk = ~clk;
-  end
+  assign node_bus_txd = nodes_connected ? node_txd : '1;
+  assign nodes_rxd = nodes_connected ? ({REMOTE_NODES{remote_line}} & node_bus_rxd) : '1;
+  assign can_rx = (remote_line & xcvr_rxd) ^ noise_flip;
 
-  assign nodes_line = nodes_connected ? &node_txd : RECESSIVE;
-  assign nodes_rxd = nodes_connected ? (remote_line & echo_line & nodes_line) : RECESSIVE;
-  assign can_rx = (remote_line & echo_line & nodes_at_dut) ^ noise_flip;
-  initial echo_line = 1'b1;
-  always @(can_tx) echo_line <= #((real'(loop_delay_ns) + 0.5) * 1ns) can_tx;
-
-  olive_sync_top #(
+  // Clock, DUT with the bench's parameters, SPI master, the bus with the DUT's transceiver and
+  // one per remote node; the bench drives the bit interface itself
+  olive_sync_tb_harness #(
+      .NAME            ("tb_top_random"),
+      .WATCHDOG_CLOCKS (WATCHDOG_CYCLES),
+      .REMOTES         (REMOTE_NODES),
+      .STREAM          (1'b0),
       .PRESCALER       (RESET_PRESCALER),
       .PROP_SEG        (RESET_PROP_SEG),
       .PHASE_SEG1      (RESET_PHASE_SEG1),
@@ -111,28 +93,16 @@ module tb_top_random;
       .SJW             (RESET_SJW),
       .DOM_TIMEOUT_CLKS(DOM_TIMEOUT),
       .SPI_MAX_BYTES   (SPI_MAX)
-  ) u_dut (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_can_rx      (can_rx),
-      .o_can_tx      (can_tx),
-      .i_spi_sclk    (spi_sclk),
-      .i_spi_cs_n    (spi_cs_n),
-      .i_spi_mosi    (spi_mosi),
-      .o_spi_miso    (spi_miso),
-      .o_spi_miso_oe (spi_miso_oe),
-      .i_tx_bit      (tx_bit),
-      .i_tx_enable   (tx_enable),
-      .o_tx_point    (tx_point),
-      .o_sample_point(sample_point),
-      .o_sampled_bit (sampled_bit),
-      .o_bit_error   (bit_error),
-      .o_hard_sync   (hard_sync),
-      .o_resync      (resync),
-      .o_bus_idle    (bus_idle),
-      .o_hs_enabled  (hs_enabled),
-      .o_irq         (irq),
-      .o_mode        (mode)
+  ) u_harness (
+      .o_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_can_rx    (can_rx),
+      .i_tx_bit    (tx_bit),
+      .i_tx_enable (tx_enable),
+      .o_xcvr_rxd  (xcvr_rxd),
+      .i_remote_txd(node_bus_txd),
+      .o_remote_rxd(node_bus_rxd),
+      .o_bus_line  ()
   );
 
   olive_sync_tb_ref_model #(
@@ -147,31 +117,24 @@ module tb_top_random;
       .i_clk             (clk),
       .i_rst_n           (rst_n),
       .i_can_rx          (can_rx),
-      .i_spi_sclk        (spi_sclk),
-      .i_spi_cs_n        (spi_cs_n),
-      .i_spi_mosi        (spi_mosi),
+      .i_spi_sclk        (u_harness.spi_sclk),
+      .i_spi_cs_n        (u_harness.spi_cs_n),
+      .i_spi_mosi        (u_harness.spi_mosi),
       .i_tx_bit          (tx_bit),
       .i_tx_enable       (tx_enable),
-      .i_dut_can_tx      (can_tx),
-      .i_dut_spi_miso    (spi_miso),
-      .i_dut_spi_miso_oe (spi_miso_oe),
-      .i_dut_tx_point    (tx_point),
-      .i_dut_sample_point(sample_point),
-      .i_dut_sampled_bit (sampled_bit),
-      .i_dut_bit_error   (bit_error),
-      .i_dut_hard_sync   (hard_sync),
-      .i_dut_resync      (resync),
-      .i_dut_bus_idle    (bus_idle),
-      .i_dut_hs_enabled  (hs_enabled),
-      .i_dut_irq         (irq),
-      .i_dut_mode        (mode)
-  );
-
-  olive_sync_tb_spi_master u_spi (
-      .o_sclk(spi_sclk),
-      .o_cs_n(spi_cs_n),
-      .o_mosi(spi_mosi),
-      .i_miso(spi_miso)
+      .i_dut_can_tx      (u_harness.can_tx),
+      .i_dut_spi_miso    (u_harness.spi_miso),
+      .i_dut_spi_miso_oe (u_harness.spi_miso_oe),
+      .i_dut_tx_point    (u_harness.tx_point),
+      .i_dut_sample_point(u_harness.sample_point),
+      .i_dut_sampled_bit (u_harness.sampled_bit),
+      .i_dut_bit_error   (u_harness.bit_error),
+      .i_dut_hard_sync   (u_harness.hard_sync),
+      .i_dut_resync      (u_harness.resync),
+      .i_dut_bus_idle    (u_harness.bus_idle),
+      .i_dut_hs_enabled  (u_harness.hs_enabled),
+      .i_dut_irq         (u_harness.irq),
+      .i_dut_mode        (u_harness.mode)
   );
 
   olive_sync_tb_bit_driver u_remote (.o_line(remote_line));
@@ -181,25 +144,15 @@ module tb_top_random;
   olive_sync_tb_remote_node #(
       .NAME("sender")
   ) u_sender (
-      .i_rxd(nodes_rxd),
+      .i_rxd(nodes_rxd[SENDER_NODE]),
       .o_txd(node_txd[SENDER_NODE])
   );
 
   olive_sync_tb_remote_node #(
       .NAME("witness")
   ) u_witness (
-      .i_rxd(nodes_rxd),
+      .i_rxd(nodes_rxd[WITNESS_NODE]),
       .o_txd(node_txd[WITNESS_NODE])
-  );
-
-  // The nodes' clocks run free, so their edges reach i_can_rx through the receive guard of the
-  // transceiver model: never within picoseconds of a DUT clock edge, where model and DUT would
-  // race
-  olive_sync_tb_transceiver u_nodes_xcvr (
-      .i_txd   (RECESSIVE),
-      .o_bus_tx(),
-      .i_bus_rx(nodes_line),
-      .o_rxd   (nodes_at_dut)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -217,9 +170,10 @@ module tb_top_random;
 
   // The bit-stream layer presents its next bit in the clock after the sample point
   always @(negedge clk) begin
-    if (sample_point) begin
+    watch_delimiters();
+    if (u_harness.sample_point) begin
       // in error traffic the layer ends its frame at a bit error, as a CAN controller does
-      if (bit_error && node_abort_on_error) node_bits.delete();
+      if (u_harness.bit_error && node_abort_on_error) node_bits.delete();
       if (node_bits.size() > 0) begin
         tx_bit = node_bits.pop_front();
         tx_enable = 1'b1;
@@ -229,6 +183,13 @@ module tb_top_random;
       end
     end
   end
+
+  // The node's own loop: its TXD through the DUT's transceiver to the bus and straight back; the
+  // half nanosecond keeps the echo's edges off the clock edges
+  task automatic set_loop_delay(input int delay_ns);
+    loop_delay_ns = delay_ns;
+    u_harness.set_dut_delays(real'(delay_ns) + LOOP_EDGE_OFFSET_NS, 0.0);
+  endtask
 
   // Bit length in clocks of the timing in use, as the reference model holds it
   function automatic int active_bit_clocks();
@@ -437,7 +398,7 @@ module tb_top_random;
         loop_max_ns = int'(u_model.active_r.prop_seg) * active_prescaler() * CLK_NS / 2;
         if (loop_max_ns > NODE_LOOP_MAX_NS) loop_max_ns = NODE_LOOP_MAX_NS;
         if (loop_max_ns < NODE_LOOP_MIN_NS) loop_max_ns = NODE_LOOP_MIN_NS;
-        loop_delay_ns = random_range(NODE_LOOP_MIN_NS, loop_max_ns);
+        set_loop_delay(random_range(NODE_LOOP_MIN_NS, loop_max_ns));
         node_abort_on_error = 1'b1;
         foreach (stuffed[index]) node_bits.push_back(stuffed[index]);
         // CRC delimiter; the acknowledge and the end of frame are the remote nodes' to give
@@ -497,7 +458,7 @@ module tb_top_random;
   bit   delimiter_before_idle;
   logic hs_enabled_prev;
   logic bus_idle_prev;
-  always @(negedge clk) begin
+  function automatic void watch_delimiters();
     if (nodes_connected && ((u_sender.engine.state == ST_ERROR_DELIM) ||
                             (u_witness.engine.state == ST_ERROR_DELIM))) begin
       delimiter_before_hs   = 1'b1;
@@ -507,17 +468,17 @@ module tb_top_random;
       delimiter_before_hs   = 1'b0;
       delimiter_before_idle = 1'b0;
     end
-    if ((hs_enabled === 1'b1) && (hs_enabled_prev === 1'b0) && delimiter_before_hs) begin
+    if ((u_harness.hs_enabled === 1'b1) && (hs_enabled_prev === 1'b0) && delimiter_before_hs) begin
       hs_after_delimiter++;
       delimiter_before_hs = 1'b0;
     end
-    if ((bus_idle === 1'b1) && (bus_idle_prev === 1'b0) && delimiter_before_idle) begin
+    if ((u_harness.bus_idle === 1'b1) && (bus_idle_prev === 1'b0) && delimiter_before_idle) begin
       idle_after_delimiter++;
       delimiter_before_idle = 1'b0;
     end
-    hs_enabled_prev = hs_enabled;
-    bus_idle_prev   = bus_idle;
-  end
+    hs_enabled_prev = u_harness.hs_enabled;
+    bus_idle_prev   = u_harness.bus_idle;
+  endfunction
 
   task automatic traffic_process();
     bit frame[$];
@@ -535,7 +496,7 @@ module tb_top_random;
       end else if (kind <= 9) begin
         episodes_node++;
         if (node_bits.size() == 0) begin
-          loop_delay_ns = random_range(20, 900);
+          set_loop_delay(random_range(20, 900));
           frame.delete();
           u_remote.append_frame(frame, scaled_bits(random_range(8, 70)), 0);
           // no acknowledge from anyone: the node sends its delimiters recessive
@@ -560,7 +521,7 @@ module tb_top_random;
         u_remote.drive_level(RECESSIVE, random_range(1, 3) * active_bit_clocks() * CLK_NS);
       end else if (kind == 13) begin
         episodes_stuck_node++;
-        loop_delay_ns = random_range(20, 900);
+        set_loop_delay(random_range(20, 900));
         node_idle_bit = DOMINANT;
         node_idle_enable = 1'b1;
         repeat (DOM_TIMEOUT + scaled_bits(random_range(0, 8)) * active_bit_clocks()) @(negedge clk);
@@ -643,7 +604,7 @@ module tb_top_random;
   function automatic logic [7:0] crc_over(input logic [7:0] frame_bytes[$]);
     logic [7:0] crc;
     crc = HOST_CRC_INIT;
-    foreach (frame_bytes[index]) crc = u_spi.crc8_byte(crc, frame_bytes[index]);
+    foreach (frame_bytes[index]) crc = u_harness.u_spi.crc8_byte(crc, frame_bytes[index]);
     return crc;
   endfunction
 
@@ -655,7 +616,7 @@ module tb_top_random;
       if (index < 16) bits[127-8*index-:8] = frame_bytes[index];
     end
     if (num_bits > 128) num_bits = 128;
-    u_spi.frame_bits(bits, num_bits, miso_bits);
+    u_harness.u_spi.frame_bits(bits, num_bits, miso_bits);
   endtask
 
   // CRC write frame CMD, LEN, data, CRC; flip_bit >= 0 inverts one frame bit, sent_bytes >= 0
@@ -663,7 +624,7 @@ module tb_top_random;
   task automatic crc_write(input logic [6:0] addr, input int count, input logic [63:0] data,
                            input int flip_bit, input int sent_bytes);
     spi_crc_frames++;
-    u_spi.write_frame_crc(addr, count, data, flip_bit, sent_bytes);
+    u_harness.u_spi.write_frame_crc(addr, count, data, flip_bit, sent_bytes);
   endtask
 
   // A write frame with a residue of 0 that must not be applied: CMD, the given LEN, data_bytes
@@ -705,13 +666,13 @@ module tb_top_random;
 
   task automatic host_write(input logic [6:0] addr, input int count, input logic [63:0] data);
     if (u_model.crc_en_r) crc_write(addr, count, data, -1, -1);
-    else u_spi.write_regs(addr, count, data);
+    else u_harness.u_spi.write_regs(addr, count, data);
   endtask
 
   task automatic host_read(input logic [6:0] addr, input int count);
     logic [63:0] data;
     if (u_model.crc_en_r) crc_read(addr, 8'(count), count + 1);
-    else u_spi.read_regs(addr, count, data);
+    else u_harness.u_spi.read_regs(addr, count, data);
   endtask
 
   // CONTROL value that keeps the frame format and the lock as they are unless asked
@@ -783,9 +744,9 @@ module tb_top_random;
         continue;
       end
       if (random_range(0, 7) == 0) begin
-        u_spi.set_half_period_ns(random_range(100, 160));
-        u_spi.set_gap_ns(random_range(100, 400));
-        u_spi.set_jitter_ns(random_range(0, 40));
+        u_harness.u_spi.set_half_period_ns(random_range(100, 160));
+        u_harness.u_spi.set_gap_ns(random_range(100, 400));
+        u_harness.u_spi.set_jitter_ns(random_range(0, 40));
       end
       @(negedge clk);
       spi_ops++;
@@ -849,7 +810,7 @@ module tb_top_random;
             default: num_bits = 8 * (SPI_MAX + random_range(2, 8));
           endcase
           if (num_bits > 128) num_bits = 128;
-          u_spi.frame_bits(bits, num_bits, miso_bits);
+          u_harness.u_spi.frame_bits(bits, num_bits, miso_bits);
         end
         18, 19: host_read(ADDR_STATUS, random_range(1, 3));
         20, 21, 22: begin
@@ -915,8 +876,10 @@ module tb_top_random;
           // the other frame format than the one in force
           spi_crc_bad++;
           if (u_model.crc_en_r) begin
-            if (random_range(0, 1) == 0) u_spi.write_regs(ADDR_IRQ_MASK, 1, 64'($urandom));
-            else u_spi.read_regs(7'(random_range(0, 127)), random_range(1, SPI_MAX), data);
+            if (random_range(0, 1) == 0)
+              u_harness.u_spi.write_regs(ADDR_IRQ_MASK, 1, 64'($urandom));
+            else
+              u_harness.u_spi.read_regs(7'(random_range(0, 127)), random_range(1, SPI_MAX), data);
           end else begin
             if (random_range(0, 1) == 0) crc_write(ADDR_FLAGS2, 1, 64'($urandom), -1, -1);
             else crc_read(7'(random_range(0, 127)), 8'(random_range(1, 3)), random_range(1, 4));
@@ -973,7 +936,7 @@ module tb_top_random;
           end
         end
         default: begin
-          u_spi.read_regs(ADDR_STATUS, random_range(1, 3), data);
+          u_harness.u_spi.read_regs(ADDR_STATUS, random_range(1, 3), data);
         end
       endcase
     end
@@ -1001,10 +964,6 @@ module tb_top_random;
   // ---------------------------------------------------------------------------------------------
   // Main sequence and watchdog
   // ---------------------------------------------------------------------------------------------
-  initial begin : p_watchdog
-    wait (cycle >= WATCHDOG_CYCLES);
-    $fatal(1, "tb_top_random: watchdog after %0d cycles", cycle);
-  end
 
   function automatic string error_kind_text();
     string text;
@@ -1029,9 +988,8 @@ module tb_top_random;
     $timeformat(-9, 1, "", 0);
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    u_spi.set_seed(seed);
+    u_harness.u_spi.set_seed(seed);
     running = 1'b1;
-    loop_delay_ns = 200;
     rst_n = 1'b0;
     tx_bit = RECESSIVE;
     tx_enable = 1'b0;
@@ -1085,7 +1043,10 @@ module tb_top_random;
     u_witness.pause_node();
     u_sender.engine.report_errors  = 1'b0;
     u_witness.engine.report_errors = 1'b0;
-    u_nodes_xcvr.set_rx_guard(CLK_NS, HALF_CLK_NS);
+    // The remote nodes' clocks run free: their edges reach i_can_rx off the DUT's clock edges,
+    // where model and DUT would race
+    u_harness.guard_dut_rxd();
+    set_loop_delay(200);
     repeat (6) @(negedge clk);
     rst_n = 1'b1;
     fork
@@ -1199,13 +1160,13 @@ module tb_top_random;
 
   // Assertions: strobe ordering of the bit interface
   a_points_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) !(tx_point && sample_point))
+  assert property (@(posedge clk) disable iff (!rst_n) !(u_harness.tx_point && u_harness.sample_point))
   else $error("o_tx_point and o_sample_point in one clock");
   a_bit_error_at_sample :
-  assert property (@(posedge clk) disable iff (!rst_n) bit_error |-> sample_point)
+  assert property (@(posedge clk) disable iff (!rst_n) u_harness.bit_error |-> u_harness.sample_point)
   else $error("o_bit_error without o_sample_point");
   a_one_sync_strobe :
-  assert property (@(posedge clk) disable iff (!rst_n) !(hard_sync && resync))
+  assert property (@(posedge clk) disable iff (!rst_n) !(u_harness.hard_sync && u_harness.resync))
   else $error("o_hard_sync and o_resync in one clock");
 
 endmodule
