@@ -1108,12 +1108,12 @@ module tb_top_random;
              u_model.mode_commits[0], u_model.mode_commits[1], u_model.mode_commits[2],
              u_model.mode_commits[3], u_model.model_loop_records, "crc_errors=",
              u_model.model_crc_errors);
-    $display("ERROR TRAFFIC episodes=%0d received (not internal loopback)=%0d %s%0d by kind%s",
+    $display("FLAG TRAFFIC episodes=%0d received (not internal loopback)=%0d %s%0d by kind%s",
              episodes_error, error_episodes_on_bus, "deferred on long bits=",
              episodes_error_deferred, error_kind_text());
-    $display("ERROR TRAFFIC after a delimiter: hard-sync enables=%0d bus idles=%0d, clocks=%0d",
+    $display("FLAG TRAFFIC after a delimiter: hard-sync enables=%0d bus idles=%0d, clocks=%0d",
              hs_after_delimiter, idle_after_delimiter, error_episode_clocks);
-    $display("ERROR TRAFFIC flags detected by the remote nodes=%0d %s%0d %s%0d %s%0d %s%0d",
+    $display("FLAG TRAFFIC flags detected by the remote nodes=%0d %s%0d %s%0d %s%0d %s%0d",
              detected_error_flags, "hard-sync enables=", error_hs_rises, "bus idles=",
              error_idle_rises, "commits=", error_commits, "node bit errors=",
              error_node_bit_errors);
