@@ -1,6 +1,7 @@
-// Integrity features of olive_sync_top at its pins: the configuration lock, single-bit upsets
-// forced into the parity-protected flops (fail-silent transmitter, flag, interrupt, recovery by a
-// new commit or by reset) while a remote node and this node drive bits, and CRC-8 SPI frames.
+// Integrity features of olive_sync_top at its pins: the configuration lock, upsets forced into
+// the protected configuration flops (every single bit, and whole random values) while a remote
+// node and this node drive bits: fail-silent transmitter, flag, interrupt, bits on the default set
+// and recovery by the next commit, never by reset; and CRC-8 SPI frames with LEN.
 `timescale 1ns / 1ps
 module tb_top_integrity;
   import olive_sync_pkg::*;
@@ -15,8 +16,15 @@ module tb_top_integrity;
   localparam int FRAME_TAIL_BITS = 3;
   localparam int NODE_PATTERN_BITS = 12;
   localparam logic [NODE_PATTERN_BITS-1:0] NODE_PATTERN = 12'b0110_1001_1101;
-  localparam int POSITION_SPAN = 32768;  // a 15-bit position past a shortened bit end wraps
-  localparam int UNRECOVERABLE_WAIT_BITS = 40;
+  // Bits waited after an upset: the bit in progress may end without a sample, the next ones
+  // sample on the default set
+  localparam int UPSET_SAMPLE_BITS = 3;
+  localparam int UPSET_SAMPLES_MIN = 2;
+  // Sample-point intervals checked on the idle bus while fail-silent: the default bit exactly
+  localparam int DEFAULT_SET_BITS = 4;
+  localparam int COMMIT_WAIT_BITS = 60;
+  // Whole random values forced into the active flops, each caught by parity or plausibility
+  localparam int VALUE_UPSETS = 10;
   localparam logic [7:0] ALL_FLAGS = 8'hFF;
   localparam logic [7:0] STATUS_PENDING_BIT = 8'h01 << STATUS_SHADOW_PENDING;
   localparam logic [7:0] STATUS_VALID_BIT = 8'h01 << STATUS_SHADOW_VALID;
@@ -141,8 +149,26 @@ module tb_top_integrity;
   initial cycle = 0;
   always @(posedge clk) cycle++;
 
+  // Sample-point intervals while measuring: every one must be the default bit
+  bit measure_intervals;
+  longint last_sample_cycle;
+  int intervals_checked;
+  int interval_mismatches;
+
   always @(negedge clk) begin
     if (u_harness.sample_point === 1'b1) begin
+      if (measure_intervals && (last_sample_cycle >= 0)) begin
+        intervals_checked++;
+        if (cycle - last_sample_cycle != DEFAULT_BIT_CLOCKS) begin
+          interval_mismatches++;
+          check(1'b0, $sformatf(
+                "sample points %0d clocks apart while fail-silent on the idle bus, default bit %0d",
+                cycle - last_sample_cycle,
+                DEFAULT_BIT_CLOCKS
+                ));
+        end
+      end
+      last_sample_cycle = cycle;
       sample_points++;
       // The bit-stream layer presents the next bit in the clock after the sample point
       if (node_transmit) begin
@@ -373,41 +399,64 @@ module tb_top_integrity;
     endcase
   endtask
 
-  // Derived values of the default set with one bit inverted, from the package's definition
-  function automatic timing_derived_t flipped_derived(input int bit_index);
-    timing_derived_t derived;
-    derived = timing_derive_const(DEFAULT_PRESCALER, DEFAULT_PROP_SEG, DEFAULT_PHASE_SEG1,
-                                  DEFAULT_PHASE_SEG2, DEFAULT_SJW);
-    derived[bit_index] = !derived[bit_index];
-    return derived;
+  // What the active registers show after an upset: the flops as hit (the timing runs on the
+  // default set meanwhile), from the default set and the bit or value injected
+  timing_t   hit_timing;
+  mode_cfg_t hit_mode;
+
+  function automatic void expect_hit(input int target, input int bit_index);
+    hit_timing = DEFAULT_TIMING;
+    hit_mode   = MODE_CFG_RESET;
+    if (target == T_ACTIVE) hit_timing[bit_index] = !hit_timing[bit_index];
+    if (target == T_ACTIVE_MODE) hit_mode[bit_index] = !hit_mode[bit_index];
   endfunction
 
-  // The specification's limit of recovery: an active set whose sample clock lies beyond the bit
-  // end takes no sample, so the bus-idle count stops and only reset helps. A count that stops at
-  // idle (the upset on an idle bus) still lets the commit through.
-  function automatic bit fault_samples(input int target, input int bit_index);
-    timing_derived_t derived;
-    if (target != T_DERIVED) return 1'b1;
-    derived = flipped_derived(bit_index);
-    return derived.sp_pos <= derived.bit_last;
-  endfunction
-
-  // Longest bit of the faulted node in clocks, a bound for the waits
-  function automatic int fault_bit_clocks(input int target, input int bit_index);
-    timing_derived_t derived;
-    if (target != T_DERIVED) return DEFAULT_BIT_CLOCKS;
-    derived = flipped_derived(bit_index);
-    if (derived.bit_last < DEFAULT_BIT_CLOCKS - 1) return POSITION_SPAN;
-    return int'(derived.bit_last) + 1;
-  endfunction
-
-  // Committed mode after an upset in the active mode flop
-  function automatic logic [1:0] fault_mode(input int target, input int bit_index);
-    mode_cfg_t mode_cfg;
-    mode_cfg = MODE_CFG_RESET;
-    if (target == T_ACTIVE_MODE) mode_cfg[bit_index] = !mode_cfg[bit_index];
-    return mode_cfg.mode[1:0];
-  endfunction
+  // A whole random value in place of a protected active flop, one that the specification's
+  // checks catch: parity bits that differ; a PRESCALER field or a derived prescaler that differs
+  // from the other (plausibility); a mode code above 3 (plausibility)
+  task automatic inject_value(input int target);
+    logic [63:0] random_bits;
+    random_bits = {$urandom, $urandom};
+    hit_timing = DEFAULT_TIMING;
+    hit_mode = MODE_CFG_RESET;
+    case (target)
+      T_ACTIVE: begin
+        inject_timing = timing_t'(random_bits);
+        if (inject_timing.prescaler == 8'(DEFAULT_PRESCALER)) inject_timing.prescaler ^= 8'h80;
+        hit_timing = inject_timing;
+        force u_harness.u_dut.u_cfg.active_r = inject_timing;
+      end
+      T_ACTIVE_MODE: begin
+        inject_mode = mode_cfg_t'(random_bits);
+        if (inject_mode.mode <= 8'(MODE_MAX)) inject_mode.mode |= 8'h04;
+        hit_mode = inject_mode;
+        force u_harness.u_dut.u_cfg.active_mode_r = inject_mode;
+      end
+      T_FIELD_PARITY: begin
+        inject_parity = u_harness.u_dut.u_cfg.field_parity_r ^
+            FIELD_PARITY_W'($urandom_range((1 << FIELD_PARITY_W) - 1, 1));
+        force u_harness.u_dut.u_cfg.field_parity_r = inject_parity;
+      end
+      T_DERIVED: begin
+        inject_derived = timing_derived_t'(random_bits);
+        if (inject_derived.prescaler == 8'(DEFAULT_PRESCALER)) inject_derived.prescaler ^= 8'h80;
+        force u_harness.u_dut.u_cfg.derived_r = inject_derived;
+      end
+      default: begin
+        inject_derived_parity = u_harness.u_dut.u_cfg.derived_parity_r ^ DERIVED_PARITY_W'(
+            $urandom_range((1 << DERIVED_PARITY_W) - 1, 1));
+        force u_harness.u_dut.u_cfg.derived_parity_r = inject_derived_parity;
+      end
+    endcase
+    @(negedge clk);
+    case (target)
+      T_ACTIVE: release u_harness.u_dut.u_cfg.active_r;
+      T_ACTIVE_MODE: release u_harness.u_dut.u_cfg.active_mode_r;
+      T_FIELD_PARITY: release u_harness.u_dut.u_cfg.field_parity_r;
+      T_DERIVED: release u_harness.u_dut.u_cfg.derived_r;
+      default: release u_harness.u_dut.u_cfg.derived_parity_r;
+    endcase
+  endtask
 
   bit verbose;
   int faults_injected;
@@ -416,6 +465,7 @@ module tb_top_integrity;
   int recovered_by_commit;
   int recovered_by_reset;
   int shadow_faults_refused;
+  int value_upsets;
 
   // Where an upset lands: a few bits into a remote frame that this node joins; on an idle bus
   // in the last clock of a bit; in the first dominant clock of this node alone on the bus
@@ -423,19 +473,16 @@ module tb_top_integrity;
   localparam int LATE_IN_BIT = 1;
   localparam int PIN_DOMINANT = 2;
 
-  // One upset in the active configuration, with the checks of the fail-silent reaction
+  // One upset in the active configuration (bit_index < 0: a whole random value), with the checks
+  // of the fail-silent reaction, the default set and the recovery by the next commit
   task automatic fault_in_active(input int target, input int bit_index, input int trigger);
     longint inject_cycle;
     longint samples_at_inject;
     longint dominant_before;
     logic [7:0] value;
     bit committed;
-    bit recoverable;
-    bit samples_go_on;
-    int bit_clocks;
-    samples_go_on = fault_samples(target, bit_index);
-    bit_clocks = fault_bit_clocks(target, bit_index);
-    section = $sformatf("fault %s bit %0d", TARGET_NAMES[target], bit_index);
+    if (bit_index < 0) section = $sformatf("fault %s random value", TARGET_NAMES[target]);
+    else section = $sformatf("fault %s bit %0d", TARGET_NAMES[target], bit_index);
     if (verbose) $display("INFO clock %0d: %s", cycle, section);
     wait_idle(DEFAULT_BIT_CLOCKS, 1);
     u_harness.spi_write(ADDR_FLAGS, 4, {32'h0, FAULT_FLAG, ALL_FLAGS, 8'h00, ALL_FLAGS});
@@ -467,31 +514,33 @@ module tb_top_integrity;
         endcase
         faults_injected++;
         if (dominant_clocks > dominant_before) faults_in_transmission++;
-        recoverable = samples_go_on || (u_harness.bus_idle === 1'b1);
         inject_cycle = cycle;
         samples_at_inject = sample_points;
         hold_from = inject_cycle + 2;
         hold_on = 1'b1;
         if (verbose) $display("INFO clock %0d: upset", cycle);
-        inject(target, bit_index);
+        if (bit_index < 0) begin
+          inject_value(target);
+        end else begin
+          expect_hit(target, bit_index);
+          inject(target, bit_index);
+        end
         // Now in clock f + 1: the flag is not yet readable; from f + 2 it raises o_irq
         check(u_harness.irq === 1'b0, "o_irq low in the clock after the upset");
         @(negedge clk);
         check(u_harness.irq === 1'b1, "o_irq high from the second clock after the upset");
-        check(u_harness.mode === fault_mode(target, bit_index), $sformatf(
-              "o_mode %0d after the upset, expected %0d",
-              u_harness.mode,
-              fault_mode(
-                  target, bit_index
-              )
+        // o_mode shows the active mode flop as hit
+        check(u_harness.mode === hit_mode.mode[1:0], $sformatf(
+              "o_mode %0d after the upset, expected %0d", u_harness.mode, hit_mode.mode[1:0]));
+        // Whatever the flops hold, bits keep ending and sample points keep coming
+        wait_clocks(UPSET_SAMPLE_BITS * DEFAULT_BIT_CLOCKS);
+        check(sample_points - samples_at_inject >= UPSET_SAMPLES_MIN, $sformatf(
+              "%0d sample points in %0d default bits after the upset",
+              sample_points - samples_at_inject,
+              UPSET_SAMPLE_BITS
               ));
       end
     join
-    // Reception runs on where the corrupted timing reaches its sample clock
-    if (samples_go_on) begin
-      wait_clocks(2 * bit_clocks);
-      check(sample_points > samples_at_inject, "sample points go on after the upset");
-    end
     read_reg(ADDR_STATUS2, value);
     check(value[STATUS2_FAIL_SILENT] === 1'b1, "STATUS2.FAIL_SILENT set by the upset");
     if (value[STATUS2_FAIL_SILENT] === 1'b1) faults_detected++;
@@ -502,18 +551,26 @@ module tb_top_integrity;
     check(u_harness.irq === 1'b0, "o_irq low after clearing CONFIG_FAULT");
     expect_reg(ADDR_FLAGS2, 8'h00, FLAGS2_INTEGRITY, "CONFIG_FAULT stays clear, fault present");
     expect_reg(ADDR_STATUS2, 8'h01, 8'h01, "still fail-silent after the clear");
-    // Recovery: rewrite the shadow; the commit follows at the idle bit boundary
+    // The host sees the flops as hit
+    expect_set(ADDR_ACTIVE_PRESCALER, hit_timing, hit_mode, "active registers after the upset");
+    // The idle count runs, and on the idle bus the bits are default bits
+    wait_idle(DEFAULT_BIT_CLOCKS, 0);
+    last_sample_cycle = -1;
+    measure_intervals = 1'b1;
+    wait_clocks(DEFAULT_SET_BITS * DEFAULT_BIT_CLOCKS + DEFAULT_BIT_CLOCKS / 2);
+    measure_intervals = 1'b0;
+    // Recovery: rewrite the shadow; the commit follows at the idle bit boundary. From here the
+    // hold lasts until the commit, which needs an idle bus: the first dominant clock of o_can_tx
+    // must come after o_bus_idle
     u_harness.spi_write(ADDR_SHADOW_PRESCALER, SHADOW_FIELDS, {
                         8'h0, shadow_bytes(DEFAULT_TIMING, MODE_CFG_RESET)});
-    if (recoverable) begin
-      // From here the hold lasts until the commit, which needs an idle bus: the first dominant
-      // clock of o_can_tx must come after o_bus_idle
-      hold_on = 1'b0;
-      first_idle_cycle = -1;
-      first_dominant_cycle = -1;
-      watch_release = 1'b1;
-      wait_commit(bit_clocks, 40 * bit_clocks + 4 * POSITION_SPAN, committed);
-      check(committed, "a new commit follows the rewrite");
+    hold_on = 1'b0;
+    first_idle_cycle = -1;
+    first_dominant_cycle = -1;
+    watch_release = 1'b1;
+    wait_commit(DEFAULT_BIT_CLOCKS, COMMIT_WAIT_BITS * DEFAULT_BIT_CLOCKS, committed);
+    check(committed, "a new commit follows the rewrite");
+    if (committed) begin
       expect_reg(ADDR_STATUS2, 8'h00, 8'h01, "FAIL_SILENT cleared by the accepted commit");
       expect_reg(ADDR_FLAGS, COMMITTED_FLAG, COMMITTED_FLAG | REFUSED_FLAG, "commit accepted");
       expect_set(ADDR_ACTIVE_PRESCALER, DEFAULT_TIMING, MODE_CFG_RESET, "active set recovered");
@@ -530,11 +587,8 @@ module tb_top_integrity;
           first_idle_cycle
           ));
     end else begin
-      wait_clocks(UNRECOVERABLE_WAIT_BITS * DEFAULT_BIT_CLOCKS);
-      check(u_harness.bus_idle !== 1'b1, "the bus never reads idle without sample points");
-      expect_reg(ADDR_STATUS, STATUS_PENDING_BIT, STATUS_PENDING_BIT, "no commit without samples");
-      expect_reg(ADDR_STATUS2, 8'h01, 8'h01, "still fail-silent without a commit");
-      hold_on = 1'b0;
+      // A reset is a failure here (counted above); it lets the scenarios go on
+      watch_release = 1'b0;
       apply_reset();
       expect_reg(ADDR_STATUS2, STATUS2_RESET_VALUE, ALL_FLAGS, "reset clears FAIL_SILENT");
       expect_reg(ADDR_FLAGS2, 8'h00, ALL_FLAGS, "reset clears FLAGS2");
@@ -623,19 +677,28 @@ module tb_top_integrity;
       end
     end
     // Directed: a mode upset to LOOPBACK_INTERNAL while the pin is dominant; a sample clock moved
-    // beyond the bit end on an idle bus (the count stops at idle, so a commit still follows); a
-    // bit end moved below the position (the 15-bit position wraps, the bit still reaches its
-    // sample clock)
+    // beyond the bit end while the pin is dominant; a bit end moved below the position in the
+    // last clock of a bit. All run on the default set and recover at the next commit.
     section = "directed upsets";
     fault_in_active(T_ACTIVE_MODE, ACTIVE_MODE_BIT1, PIN_DOMINANT);
     fault_in_active(T_DERIVED, DERIVED_SP_POS_BIT4, PIN_DOMINANT);
     fault_in_active(T_DERIVED, DERIVED_BIT_LAST_BIT1, LATE_IN_BIT);
+    // Whole random values, in a frame and late in a bit of the idle bus
+    for (int upset = 0; upset < VALUE_UPSETS; upset++) begin
+      fault_in_active(int'($urandom_range(T_DERIVED_PARITY, T_ACTIVE)), -1,
+                      (upset % 2 == 0) ? IN_FRAME : LATE_IN_BIT);
+      value_upsets++;
+    end
     $display("FIGURE tb_top_integrity parity_bits_injected=%0d detected=%0d target=%0d",
              faults_injected, faults_detected, faults_injected);
     $display("FIGURE tb_top_integrity upsets_during_transmission=%0d hold_clocks_checked=%0d",
              faults_in_transmission, hold_clocks);
-    $display("FIGURE tb_top_integrity recovered_by_commit=%0d recovered_by_reset=%0d",
+    $display("FIGURE tb_top_integrity recovered_by_commit=%0d recovered_by_reset=%0d target=0",
              recovered_by_commit, recovered_by_reset);
+    $display(
+        "FIGURE tb_top_integrity random_value_upsets=%0d default_bit_intervals=%0d mismatches=%0d",
+        value_upsets, intervals_checked, interval_mismatches);
+    check(recovered_by_reset == 0, $sformatf("%0d upsets needed a reset", recovered_by_reset));
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -770,20 +833,25 @@ module tb_top_integrity;
     return crc;
   endfunction
 
-  // Outcome of a CRC write frame after a flip or a cut, by the drop rules of the specification:
-  // 0 applied, 1 CRC error, 2 dropped, 3 a legal read (no effect)
+  // Outcome of a CRC write frame (CMD, LEN, data, CRC) after a flip or a cut, by the drop rules
+  // of the specification: 0 applied, 1 CRC error, 2 dropped, 3 a legal read (no effect)
   function automatic int crc_write_outcome(input logic [6:0] addr, input int num_bytes,
                                            input logic [63:0] data, input int flip_bit,
                                            input int sent_bytes);
-    logic [7:0] frame_bytes[10];
+    logic [7:0] frame_bytes[11];
     logic [7:0] crc;
     int count;
     frame_bytes[0] = {1'b1, addr};
+    frame_bytes[1] = 8'(num_bytes);
     for (int byte_index = 0; byte_index < num_bytes; byte_index++) begin
-      frame_bytes[1+byte_index] = data[8*byte_index+:8];
+      frame_bytes[2+byte_index] = data[8*byte_index+:8];
     end
-    frame_bytes[num_bytes+1] = crc_over(frame_bytes[0], num_bytes, data);
-    count = (sent_bytes < 0) ? num_bytes + 2 : sent_bytes;
+    crc = u_harness.u_spi.CRC8_INIT;
+    for (int byte_index = 0; byte_index < num_bytes + 2; byte_index++) begin
+      crc = u_harness.u_spi.crc8_byte(crc, frame_bytes[byte_index]);
+    end
+    frame_bytes[num_bytes+2] = crc;
+    count = (sent_bytes < 0) ? num_bytes + 3 : sent_bytes;
     if (flip_bit >= 0)
       frame_bytes[flip_bit/8][7-flip_bit%8] = !frame_bytes[flip_bit/8][7-flip_bit%8];
     if (count < 2) return 2;
@@ -798,7 +866,8 @@ module tb_top_integrity;
       crc = u_harness.u_spi.crc8_byte(crc, frame_bytes[byte_index]);
     end
     if (crc != 8'h00) return 1;
-    if ((count - 2 < 1) || (count - 2 > DEFAULT_SPI_MAX_BYTES)) return 2;
+    if ((frame_bytes[1] < 1) || (frame_bytes[1] > DEFAULT_SPI_MAX_BYTES)) return 2;
+    if (count - 1 != frame_bytes[1] + 2) return 2;
     return 0;
   endfunction
 
@@ -857,18 +926,17 @@ module tb_top_integrity;
     expect_set(ADDR_SHADOW_PRESCALER, CRC_SET, MODE_CFG_RESET, "shadow written with CRC");
     crc_bit_clocks = (1 + 9 + 5 + 4) * 4;
     u_harness.spi_write(ADDR_FLAGS, 1, {56'h0, ALL_FLAGS});
-    // Every single-bit error of a shadow write, then every cut
+    // Every single-bit error of a shadow write, then every cut: with LEN in the frame no cut
+    // passes
     crc_corrupted_frames = 0;
     crc_errors_expected = 0;
     crc_drops_expected = 0;
     data = {16'h0, shadow_bytes(OTHER_SET, MODE_CFG_RESET)};
-    for (int flip_bit = 0; flip_bit < 8 * (5 + 2); flip_bit++) begin
+    for (int flip_bit = 0; flip_bit < 8 * (5 + 3); flip_bit++) begin
       corrupted_write(ADDR_SHADOW_PRESCALER, 5, data, flip_bit, -1);
     end
-    for (int sent_bytes = 0; sent_bytes < 5 + 2; sent_bytes++) begin
-      if (crc_write_outcome(ADDR_SHADOW_PRESCALER, 5, data, -1, sent_bytes) != 0) begin
-        corrupted_write(ADDR_SHADOW_PRESCALER, 5, data, -1, sent_bytes);
-      end
+    for (int sent_bytes = 0; sent_bytes < 5 + 3; sent_bytes++) begin
+      corrupted_write(ADDR_SHADOW_PRESCALER, 5, data, -1, sent_bytes);
     end
     // A frame without CRC is read as one whose last byte is the CRC
     value = crc_over(8'h80 | 8'(ADDR_SHADOW_PRESCALER), 0, '0) ^ 8'h5A;
@@ -932,6 +1000,11 @@ module tb_top_integrity;
     recovered_by_commit = 0;
     recovered_by_reset = 0;
     shadow_faults_refused = 0;
+    value_upsets = 0;
+    measure_intervals = 1'b0;
+    last_sample_cycle = -1;
+    intervals_checked = 0;
+    interval_mismatches = 0;
     tx_bit = 1'b1;
     tx_enable = 1'b0;
     u_remote.set_bit_time_ns(real'(DEFAULT_BIT_CLOCKS * CLK_NS));
