@@ -244,6 +244,26 @@ module olive_sync_tb_harness
     u_bus.close_trace();
   endtask
 
+  // Bit-interface counters of the bit-stream model around a stretch of traffic: no interface
+  // error, and every bit error in arbitration or in the ACK slot of an own frame
+  int stream_errors_mark;
+  int bit_errors_mark;
+  int excused_mark;
+
+  function automatic void stream_mark();
+    stream_errors_mark = u_stream.errors;
+    bit_errors_mark = u_stream.bit_errors_seen;
+    excused_mark = u_stream.bit_errors_ack + u_stream.bit_errors_arbitration;
+  endfunction
+
+  function automatic void stream_check_since_mark(inout string failures[$]);
+    if (u_stream.errors != stream_errors_mark) failures.push_back("bit interface errors");
+    if ((u_stream.bit_errors_seen - bit_errors_mark)
+        != (u_stream.bit_errors_ack + u_stream.bit_errors_arbitration - excused_mark)) begin
+      failures.push_back("bit error outside arbitration and the ACK slot");
+    end
+  endfunction
+
   // ---------------------------------------------------------------------------------------------
   // Register access. SPI pins change on falling clock edges only, away from the sampling edge.
   // With crc_frames set, frames carry the CRC-8 and every read's CRC is checked and counted.

@@ -186,24 +186,15 @@ module tb_top_worst_case;
   // node behind olive_sync
   task automatic run_round(input int share, input bit dut_leads, input bit dut_wins,
                            input int kind);
-    int stream_errors_before;
-    int bit_errors_before;
-    int excused_before;
     round_errors = 0;
     set_split(share);
     wait_bits(GAP_BITS);
-    stream_errors_before = u_harness.u_stream.errors;
-    bit_errors_before = u_harness.u_stream.bit_errors_seen;
-    excused_before = u_harness.u_stream.bit_errors_ack + u_harness.u_stream.bit_errors_arbitration;
+    u_harness.stream_mark();
     contest.run(dut_leads, dut_wins, kind);
+    if (!contest.aborted) u_harness.stream_check_since_mark(contest.failures);
     foreach (contest.failures[i]) fail(contest.failures[i]);
     if (contest.aborted) return;
     cases++;
-    if (u_harness.u_stream.errors != stream_errors_before) fail("bit interface errors");
-    if ((u_harness.u_stream.bit_errors_seen - bit_errors_before)
-        != (u_harness.u_stream.bit_errors_ack + u_harness.u_stream.bit_errors_arbitration - excused_before)) begin
-      fail("bit error outside arbitration and the ACK slot");
-    end
     if (round_errors != 0) begin
       $display("INFO failed round: %0.0f ppm, DUT share %0d/4, leader %s, winner %s, kind %0d",
                offset_ppm, share, arbitration_contest::node_name(dut_leads),
