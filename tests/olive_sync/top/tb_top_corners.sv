@@ -1708,10 +1708,12 @@ module tb_top_corners;
     foreach (frame_bytes[index]) miso_bytes.push_back(miso_bits[127-8*index-:8]);
   endtask
 
+  // CRC write frame: CMD, LEN, the data, the CRC over all of them
   task automatic crc_write(input logic [6:0] addr, input logic [7:0] data_bytes[$]);
     logic [7:0] frame_bytes[$];
     logic [7:0] miso_bytes [$];
     frame_bytes = data_bytes;
+    frame_bytes.push_front(8'(data_bytes.size()));
     frame_bytes.push_front({1'b1, addr});
     frame_bytes.push_back(crc_over(frame_bytes));
     send_bytes(frame_bytes, miso_bytes);
@@ -1755,7 +1757,7 @@ module tb_top_corners;
     logic [7:0] data_bytes[$];
     bit done;
     begin_scenario("CRC frames: worked examples, bit errors, cut frames, LEN rules, switching");
-    check(crc_over('{8'h88, 8'h05, 8'h08, 8'h04, 8'h03, 8'h03}) == 8'hCC,
+    check(crc_over('{8'h88, 8'h05, 8'h05, 8'h08, 8'h04, 8'h03, 8'h03}) == 8'h69,
           "CRC of the worked write example");
     check(crc_over('{8'h00, 8'h5C}) == 8'h44, "CRC of the worked read example");
     u_harness.spi_write(ADDR_CONTROL, 1, 64'h05);
@@ -1765,7 +1767,7 @@ module tb_top_corners;
     check(miso_bytes[0] == 8'h00 && miso_bytes[1] == ID_VALUE && miso_bytes[2] == 8'h44, $sformatf(
           "worked read example: MISO %02h %02h %02h", miso_bytes[0], miso_bytes[1], miso_bytes[2]));
     wait_bus_idle();
-    send_bytes('{8'h88, 8'h05, 8'h08, 8'h04, 8'h03, 8'h03, 8'hCC}, miso_bytes);
+    send_bytes('{8'h88, 8'h05, 8'h05, 8'h08, 8'h04, 8'h03, 8'h03, 8'h69}, miso_bytes);
     crc_expect(ADDR_STATUS2, 8'h00, "STATUS2 after the worked write");
     for (int poll = 0; poll < 40; poll++) begin
       crc_read(ADDR_STATUS, 1, data_bytes);
@@ -1777,8 +1779,8 @@ module tb_top_corners;
     // one flipped bit anywhere: CRC error, nothing applied, no drop counted
     // (bit 0 would turn the command into a read, which the LEN rule drops instead)
     for (int flip = 1; flip < 24; flip += 5) begin
-      frame_bytes = '{8'h85, 8'h55, 8'h00};
-      frame_bytes[2] = crc_over('{8'h85, 8'h55});
+      frame_bytes = '{8'h85, 8'h01, 8'h55, 8'h00};
+      frame_bytes[3] = crc_over('{8'h85, 8'h01, 8'h55});
       frame_bytes[flip/8][7-(flip%8)] = !frame_bytes[flip/8][7-(flip%8)];
       send_bytes(frame_bytes, miso_bytes);
     end
@@ -1786,13 +1788,14 @@ module tb_top_corners;
     crc_expect(ADDR_SPI_CRC_ERROR_COUNT, 8'd5, "SPI_CRC_ERROR_COUNT counts the corrupted writes");
     crc_expect(ADDR_SPI_DROP_COUNT, 8'd0, "CRC errors are not counted as drops");
     crc_expect(ADDR_FLAGS2, 8'h08, "FLAGS2.SPI_CRC_ERROR");
-    // a write cut before its CRC byte, and one with no data byte before the CRC
-    frame_bytes = '{8'h85, 8'h33, 8'h44};
+    // a write cut before its CRC byte, and CMD with a byte that is its CRC (a zero residue with
+    // LEN 0x61)
+    frame_bytes = '{8'h85, 8'h01, 8'h33};
     send_bytes(frame_bytes, miso_bytes);
     frame_bytes = '{8'h85, 8'h00};
     frame_bytes[1] = crc_over('{8'h85});
     send_bytes(frame_bytes, miso_bytes);
-    crc_expect(ADDR_SPI_DROP_COUNT, 8'd1, "CRC write with no data byte is dropped");
+    crc_expect(ADDR_SPI_DROP_COUNT, 8'd1, "CRC write with a zero residue and a bad LEN is dropped");
     crc_expect(ADDR_SPI_CRC_ERROR_COUNT, 8'd6, "write cut before its CRC byte is a CRC error");
     // read LEN rules: 0, beyond SPI_MAX_BYTES, frame length not LEN + 1
     send_bytes('{8'h00, 8'h00, 8'h00}, miso_bytes);
