@@ -1,0 +1,9 @@
+# CRC write frames over the pins: truncations at every byte boundary, zero-residue cuts, bad
+# frames and good ones, checked from the register reads
+tests/olive_sync/top/olive_sync_tb_can_pkg.sv
+-f rtl/olive_sync/olive_sync.f
+tests/olive_sync/common/olive_sync_tb_spi_master.sv
+tests/olive_sync/top/olive_sync_tb_transceiver.sv
+tests/olive_sync/top/olive_sync_tb_bus.sv
+tests/olive_sync/top/olive_sync_tb_bitstream.sv
+tests/olive_sync/top/olive_sync_tb_harness.sv
