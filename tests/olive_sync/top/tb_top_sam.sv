@@ -67,7 +67,7 @@ module tb_top_sam;
       .i_can_rx    (can_rx),
       .i_tx_bit    (1'b1),
       .i_tx_enable (1'b0),
-      .o_xcvr_rxd  (can_rx),
+      .o_xcvr_rxd  (dut_rxd),
       .i_remote_txd(remote_txd),
       .o_remote_rxd(remote_rxd),
       .o_bus_line  ()
