@@ -29,6 +29,7 @@ help:
 	@echo "make elab   Yosys elaboration: no latch, loop, undriven or multiply driven net"
 	@echo "make pnr    OpenROAD flow on sky130hd (release only)"
 	@echo "make gatesim   gate-level checks of the netlist from make pnr (release only)"
+	@echo "make formal   SymbiYosys proofs of the control properties, one task per property"
 
 define need_tool
 	@command -v $(1) >/dev/null 2>&1 || { echo "FAIL: $(1) not found"; exit 1; }
@@ -177,3 +178,32 @@ gatesim:
 
 clean:
 	rm -rf $(BUILD)
+
+# Formal: one SymbiYosys prove-mode task per property (tests/olive_sync/formal/olive_sync.sby), at
+# most four at a time; a property passes only with sby's PASS, so a bounded-only, undecided or
+# failed proof, a missing status or a missing tool fails the target
+FORMAL_DIR := tests/olive_sync/formal
+FORMAL_SBY := $(FORMAL_DIR)/olive_sync.sby
+FORMAL_TASKS := $(shell sed -n '/^\[tasks\]/,/^\[options\]/s/^\([a-z_][a-z0-9_]*\) .*/\1/p' $(FORMAL_SBY))
+FORMAL_RUNS := $(foreach task,$(FORMAL_TASKS),$(BUILD)/formal/$(task).result)
+
+.PHONY: formal
+
+$(BUILD)/formal/%.result:
+	@bash $(FORMAL_DIR)/run_task.sh $* $(BUILD)/formal
+
+formal:
+	$(call need_tool,sby)
+	$(call need_tool,yosys)
+	$(call need_tool,yosys-smtbmc)
+	$(call need_tool,yices-smt2)
+	$(call need_tool,yosys-abc)
+	@test -n "$(FORMAL_TASKS)" || { echo "FAIL: no task in $(FORMAL_SBY)"; exit 1; }
+	@rm -f $(FORMAL_RUNS)
+	@$(MAKE) --no-print-directory -j4 -k $(FORMAL_RUNS) || true
+	@proved=0; for result in $(FORMAL_RUNS); do \
+	  if [ -f $$result ]; then line=$$(cat $$result); else line="FAIL $$result (not run)"; fi; \
+	  echo "$$line"; case "$$line" in PASS*) proved=$$((proved + 1)) ;; esac; \
+	done; \
+	echo "FIGURE formal properties_proved=$$proved of $(words $(FORMAL_TASKS))"; \
+	[ $$proved -eq $(words $(FORMAL_TASKS)) ]
