@@ -1,7 +1,8 @@
 // Formal harness of the SPI slave and the register file on free synchronized SPI pins and free
 // status and event inputs: a write frame that is cut off a byte boundary, has no data byte, has
-// too many data bytes or, in the CRC format, a bad CRC changes no register. An independent frame
-// monitor, written from the specification's drop rules, classifies the frames.
+// too many data bytes or, in the CRC format (CMD, LEN, data, CRC), a bad CRC residue, a LEN out
+// of range or a byte count other than LEN + 2 changes no register. An independent frame monitor,
+// written from the specification's drop rules, classifies the frames.
 module fv_spi_regs
   import olive_sync_pkg::*;
 #(
@@ -125,11 +126,12 @@ module fv_spi_regs
       .o_irq                (irq)
   );
 
-  // Frame monitor: SCLK rises counted while CS_n is low after its fall, the write bit (the first
-  // bit), and the CRC-8 over every MOSI bit (polynomial 0x07, initial 0xFF, MSB first)
-  localparam int RISE_W = 7;
-  localparam logic [RISE_W-1:0] RISE_SAT = '1;
-  localparam int BYTE_W = RISE_W - 3;
+  // Frame monitor: SCLK rises counted while CS_n is low after its fall, as the bit within the byte
+  // and the number of complete bytes (saturating above any legal frame); the write bit (the first
+  // bit), the second byte (LEN in the CRC format), the last seven bits and the CRC-8 over every
+  // MOSI bit (polynomial 0x07, initial 0xFF, MSB first)
+  localparam int BYTES_W = 4;
+  localparam logic [BYTES_W-1:0] BYTES_SAT = '1;
 
   function automatic logic [7:0] crc_step(input logic [7:0] crc, input logic data_bit);
     logic feedback;
@@ -140,14 +142,16 @@ module fv_spi_regs
   logic cs_prev_r;
   logic sclk_prev_r;
   logic frame_on_r;
-  logic [RISE_W-1:0] rises_r;
+  logic [2:0] bit_in_byte_r;
+  logic [BYTES_W-1:0] bytes_r;
   logic write_r;
+  logic [6:0] last_bits_r;
+  logic [7:0] second_byte_r;
   logic [7:0] crc_r;
   logic crc_format_r;
   logic cs_fall;
   logic cs_rise;
   logic sclk_rise;
-  logic [BYTE_W-1:0] bytes;
   logic truncated;
   logic bad_length;
   logic bad_frame_end;
@@ -155,11 +159,10 @@ module fv_spi_regs
   assign cs_fall = cs_prev_r && !i_cs_n;
   assign cs_rise = !cs_prev_r && i_cs_n;
   assign sclk_rise = i_sclk && !sclk_prev_r;
-  assign bytes = rises_r[RISE_W-1:3];
-  assign truncated = (rises_r[2:0] != 3'd0) || (int'(bytes) < 2);
-  // Data bytes: the bytes after the command, less the CRC byte in the CRC format
-  assign bad_length = crc_format_r ? ((int'(bytes) - 2 < 1) || (int'(bytes) - 2 > MAX_BYTES))
-                                   : (int'(bytes) - 1 > MAX_BYTES);
+  assign truncated = (bit_in_byte_r != 3'd0) || (int'(bytes_r) < 2);
+  // Without CRC every byte after the command is data; with it LEN, LEN data bytes and the CRC
+  assign bad_length = crc_format_r ? ((int'(second_byte_r) < 1) || (int'(second_byte_r) > MAX_BYTES)
+      || (int'(bytes_r) - 1 != int'(second_byte_r) + 2)) : (int'(bytes_r) - 1 > MAX_BYTES);
   assign bad_frame_end = cs_rise && frame_on_r && write_r
       && (truncated || bad_length || (crc_format_r && (crc_r != 8'h00)));
 
@@ -168,8 +171,11 @@ module fv_spi_regs
       cs_prev_r <= 1'b1;
       sclk_prev_r <= 1'b0;
       frame_on_r <= 1'b0;
-      rises_r <= '0;
+      bit_in_byte_r <= '0;
+      bytes_r <= '0;
       write_r <= 1'b0;
+      last_bits_r <= '0;
+      second_byte_r <= '0;
       crc_r <= 8'hFF;
       crc_format_r <= 1'b0;
     end else begin
@@ -177,15 +183,25 @@ module fv_spi_regs
       sclk_prev_r <= i_sclk;
       if (cs_fall) begin
         frame_on_r <= 1'b1;
-        rises_r <= '0;
+        bit_in_byte_r <= '0;
+        bytes_r <= '0;
         write_r <= 1'b0;
+        last_bits_r <= '0;
+        second_byte_r <= '0;
         crc_r <= 8'hFF;
         crc_format_r <= crc_enable;
       end else if (cs_rise) begin
         frame_on_r <= 1'b0;
       end else if (frame_on_r && !i_cs_n && sclk_rise) begin
-        rises_r <= (rises_r == RISE_SAT) ? RISE_SAT : rises_r + 1'b1;
-        if (rises_r == '0) begin
+        bit_in_byte_r <= bit_in_byte_r + 1'b1;
+        last_bits_r   <= {last_bits_r[5:0], i_mosi};
+        if (bit_in_byte_r == 3'd7) begin
+          bytes_r <= (bytes_r == BYTES_SAT) ? BYTES_SAT : bytes_r + 1'b1;
+          if (bytes_r == BYTES_W'(1)) begin
+            second_byte_r <= {last_bits_r, i_mosi};
+          end
+        end
+        if ((bytes_r == '0) && (bit_in_byte_r == 3'd0)) begin
           write_r <= i_mosi;
         end
         crc_r <= crc_step(crc_r, i_mosi);
@@ -242,6 +258,51 @@ module fv_spi_regs
       .i_rst_n(i_rst_n),
       .o_check(check)
   );
+
+  // Induction invariants: a frame is open only while CS_n is low; while the slave tracks a frame, its counts, command, LEN and CRC are the
+  // monitor's (the CRC of a read frame also takes the returned bytes, so only up to its command)
+  // The slave's count of bytes after the command saturates one above the longest legal frame
+  int   slave_sat;
+  logic slave_agrees;
+
+  assign slave_sat = crc_format_r ? MAX_BYTES + 3 : MAX_BYTES + 1;
+
+  always_comb begin
+    slave_agrees = 1'b1;
+    if (u_spi_slave.frame_r) begin
+      slave_agrees = frame_on_r && (u_spi_slave.bit_cnt_r == bit_in_byte_r)
+          && (u_spi_slave.rx_shift_r == last_bits_r)
+          && (u_spi_slave.crc_mode_r == crc_format_r)
+          && (u_spi_slave.cmd_done_r == (bytes_r != '0))
+          && (!u_spi_slave.cmd_done_r || (u_spi_slave.cmd_write_r == write_r))
+          && (int'(u_spi_slave.data_cnt_r) == ((bytes_r == '0) ? 0
+              : ((int'(bytes_r) - 1 > slave_sat) ? slave_sat : int'(bytes_r) - 1)))
+          && ((int'(bytes_r) < 2) || (u_spi_slave.len_r == second_byte_r))
+          && ((u_spi_slave.cmd_done_r && !u_spi_slave.cmd_write_r) || (u_spi_slave.crc_r == crc_r));
+    end
+  end
+
+  if (PROPERTY != "") begin : g_invariants
+    fv_assert u_edges (
+        .i_check(check),
+        .i_ok   ((cs_prev_r == u_spi_slave.cs_n_prev_r) && (sclk_prev_r == u_spi_slave.sclk_prev_r)
+                 && (!frame_on_r || !cs_prev_r))
+    );
+    fv_assert u_slave (
+        .i_check(check),
+        .i_ok   (slave_agrees)
+    );
+    fv_assert u_fold (
+        .i_check(check),
+        .i_ok(!u_spi_slave.fold_r || (u_spi_slave.cmd_done_r && !u_spi_slave.cmd_write_r))
+    );
+    // Inside the command byte the write bit is the oldest bit shifted in
+    fv_assert u_write_bit (
+        .i_check(check),
+        .i_ok   ((bytes_r != '0) || (bit_in_byte_r == 3'd0)
+                 || (write_r == last_bits_r[bit_in_byte_r-3'd1]))
+    );
+  end
 
   // In the clock after a bad write frame's end no apply reaches the registers, and in the clock
   // after that no written register has changed and no flag has fallen

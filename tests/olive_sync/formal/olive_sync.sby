@@ -27,7 +27,7 @@ sync_core: smtbmc yices
 sync_core_any: smtbmc yices
 tx_ctrl: smtbmc yices
 cfg: abc pdr
-spi_regs: abc pdr
+spi_regs: smtbmc yices
 
 [script]
 read_verilog -formal fv_armed.v fv_assert.v fv_assume.v
