@@ -266,7 +266,34 @@ module fv_sync_core
     );
   end
 
+  // Any set: a position beyond the longest legal bit comes only from a shortening, which is a
+  // synchronization, so the next clock has no action and ends the bit
+  logic prev_beyond_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prev_beyond_r <= 1'b0;
+    end else begin
+      prev_beyond_r <= (int'(position) > LONGEST_BIT_LAST);
+    end
+  end
+
+  if (ANY_CONFIG && (PROPERTY == "position_beyond_longest_ends")) begin : g_any_invariants
+    fv_assert u_beyond_synced (
+        .i_check(check),
+        .i_ok   ((int'(position) <= LONGEST_BIT_LAST) || u_resync.synced_r)
+    );
+  end
+
   // Properties
+  if ((PROPERTY == "position_beyond_longest_ends") || (PROPERTY == "all"))
+  begin : g_position_beyond_longest_ends
+    fv_assert u_check (
+        .i_check(check),
+        .i_ok   (!prev_beyond_r || (position == '0))
+    );
+  end
+
   if ((PROPERTY == "position_within_bit") || (PROPERTY == "all")) begin : g_position_within_bit
     fv_assert u_check (
         .i_check(check),

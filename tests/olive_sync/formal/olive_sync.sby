@@ -4,6 +4,7 @@
 [tasks]
 position_within_bit sync_core
 position_within_longest_bit sync_core_any
+position_beyond_longest_ends sync_core_any_ends
 tx_sample_alternate sync_core
 correction_within_sjw sync_core
 one_sync_per_interval sync_core
@@ -18,6 +19,7 @@ bad_frame_changes_nothing spi_regs
 mode prove
 sync_core: depth 3
 sync_core_any: depth 24
+sync_core_any_ends: depth 3
 tx_ctrl: depth 3
 cfg: depth 3
 spi_regs: depth 3
@@ -25,6 +27,7 @@ spi_regs: depth 3
 [engines]
 sync_core: smtbmc yices
 sync_core_any: smtbmc yices
+sync_core_any_ends: smtbmc yices
 tx_ctrl: smtbmc yices
 cfg: abc pdr
 spi_regs: smtbmc yices
@@ -37,6 +40,8 @@ harness = {
     "sync_core": ("olive_sync_seg_fsm.sv olive_sync_resync.sv", "fv_sync_core", ""),
     "sync_core_any": ("olive_sync_seg_fsm.sv olive_sync_resync.sv", "fv_sync_core",
                       " -G ANY_CONFIG=1"),
+    "sync_core_any_ends": ("olive_sync_seg_fsm.sv olive_sync_resync.sv", "fv_sync_core",
+                           " -G ANY_CONFIG=1"),
     "tx_ctrl": ("olive_sync_tx_ctrl.sv", "fv_tx_ctrl", ""),
     "cfg": ("olive_sync_cfg.sv", "fv_cfg", ""),
     "spi_regs": ("olive_sync_spi_slave.sv olive_sync_regs.sv", "fv_spi_regs", ""),
