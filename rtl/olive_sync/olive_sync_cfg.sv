@@ -517,4 +517,42 @@ module olive_sync_cfg
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_config_fault_set |=> !o_config_fault_set);
 
+  // Properties also proved by SymbiYosys (tests/olive_sync/formal)
+`ifndef SYNTHESIS
+  // The proof has no upset; the tests inject them by forcing the active flops from outside the
+  // design, so here both properties hold while no configuration fault is reported
+  // verilog_format: off  (the formatter splits the system calls in properties over lines)
+
+  p_active_changes_at_commit : assert property (
+    @(posedge i_clk) disable iff (!i_rst_n || o_config_fault)
+    $past(i_rst_n) && !$stable({active_r, active_mode_r})
+    |-> o_commit
+        && $past(i_bit_end && i_bus_idle && !i_spi_busy && !i_rx_pending
+                 && (i_rx_level == RECESSIVE))
+        && $past(timing_is_legal(i_shadow) && mode_cfg_is_legal(i_shadow_mode)
+                 && (fields_parity(i_shadow, i_shadow_mode) == i_shadow_parity)))
+  else $error("cfg: active_changes_at_commit");
+
+  p_refused_set_never_active : assert property (
+    @(posedge i_clk) disable iff (!i_rst_n || o_config_fault)
+    (active_r.sjw <= active_r.phase_seg2) && timing_is_legal(active_r))
+  else $error("cfg: refused_set_never_active");
+
+  // The set the timing units run on changes as the active set does, or to the default set while
+  // fail-silent; off only in the clock in which an injected fault shows before fail-silent
+  p_run_set_changes_at_commit_or_fault : assert property (
+    @(posedge i_clk) disable iff (!i_rst_n || (o_config_fault && !o_fail_silent))
+    $past(i_rst_n) && !$stable({o_run_derived, o_run_mode, o_run_sam})
+    |-> (o_commit
+         && $past(i_bit_end && i_bus_idle && !i_spi_busy && !i_rx_pending
+                  && (i_rx_level == RECESSIVE))
+         && $past(timing_is_legal(i_shadow) && mode_cfg_is_legal(i_shadow_mode)
+                  && (fields_parity(i_shadow, i_shadow_mode) == i_shadow_parity)))
+        || (o_fail_silent && (o_run_derived == DERIVED_DEFAULT) && (o_run_mode == MODE_DEFAULT)
+            && (o_run_sam == SAM_DEFAULT)))
+  else $error("cfg: run_set_changes_at_commit_or_fault");
+
+  // verilog_format: on
+`endif
+
 endmodule

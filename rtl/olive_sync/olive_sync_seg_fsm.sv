@@ -506,4 +506,53 @@ module olive_sync_seg_fsm
   // verilog_format: on
 `endif
 
+  // Properties also proved by SymbiYosys (tests/olive_sync/formal)
+`ifndef SYNTHESIS
+  // Bit of the registered strobes: opened by o_tx_point, closed by o_sample_point. The proof takes
+  // a legal set that changes only at a bit end, so the history restarts under a configuration
+  // fault, which ends only at a commit at a bit end.
+  logic fv_awaiting_sample_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_config_fault) begin
+      fv_awaiting_sample_r <= 1'b0;
+    end else if (tx_point_r) begin
+      fv_awaiting_sample_r <= 1'b1;
+    end else if (sample_point_r) begin
+      fv_awaiting_sample_r <= 1'b0;
+    end
+  end
+
+  // verilog_format: off  (the formatter splits the system calls in properties over lines)
+
+  p_position_within_bit : assert property (
+    @(posedge i_clk) disable iff (!i_rst_n || i_config_fault)
+    position_r <= i_derived.bit_last)
+  else $error("seg_fsm: position_within_bit");
+
+  // Whatever the derived values hold, upset ones included
+  p_position_within_longest_bit : assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    position_r <= POS_LAST_MAX)
+  else $error("seg_fsm: position_within_longest_bit");
+
+  // A position beyond the longest legal bit, which only a shortening by upset values reaches,
+  // lasts one clock: the next clock ends the bit
+  p_position_beyond_longest_ends : assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    position_r > POS_LAST_MAX |=> position_r == POS_ZERO)
+  else $error("seg_fsm: position_beyond_longest_ends");
+
+  p_tx_sample_alternate_tx : assert property (
+    @(posedge i_clk) disable iff (!i_rst_n || i_config_fault)
+    tx_point_r |-> !fv_awaiting_sample_r && !sample_point_r)
+  else $error("seg_fsm: tx_sample_alternate, two transmit points without a sample point");
+
+  p_tx_sample_alternate_sample : assert property (
+    @(posedge i_clk) disable iff (!i_rst_n || i_config_fault)
+    sample_point_r |-> fv_awaiting_sample_r)
+  else $error("seg_fsm: tx_sample_alternate, two sample points without a transmit point");
+
+  // verilog_format: on
+`endif
+
 endmodule

@@ -481,4 +481,160 @@ module olive_sync_top
   // verilog_format: on
 `endif
 
+  // Properties also proved by SymbiYosys (tests/olive_sync/formal)
+`ifndef SYNTHESIS
+  // The timing proofs take a legal set that changes only at a bit end, so these hold while no
+  // configuration fault is reported, and the observers restart under one
+
+  // Offset of the position from its ordinary step, modulo the bit length, against SJW x P
+  function automatic logic fv_shift_within_sjw(
+      input logic [POS_W-1:0] prev_position, input logic [POS_W-1:0] position_now,
+      input logic [POS_W-1:0] bit_last, input logic [POS_W-1:0] sjw_clks);
+    int expected;
+    int bit_length;
+    int shift;
+    expected = (prev_position == bit_last) ? 0 : int'(prev_position) + 1;
+    bit_length = int'(bit_last) + 1;
+    shift = int'(position_now) - expected;
+    if (shift < 0) begin
+      shift = shift + bit_length;
+    end
+    return (shift <= int'(sjw_clks)) || (shift >= bit_length - int'(sjw_clks));
+  endfunction
+
+  // A synchronization since the last sample point
+  logic fv_synced_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || config_fault) begin
+      fv_synced_r <= 1'b0;
+    end else if (o_sample_point) begin
+      fv_synced_r <= 1'b0;
+    end else if (o_hard_sync || o_resync) begin
+      fv_synced_r <= 1'b1;
+    end
+  end
+
+  // SPI frame monitor on the synchronized pins, written from the drop rules: bit within the byte,
+  // complete bytes (saturating), the write bit, the last seven bits, the second byte (LEN in the
+  // CRC format) and the CRC-8 over every MOSI bit
+  localparam logic [3:0] FV_BYTES_SAT = '1;
+
+  logic fv_cs_prev_r;
+  logic fv_sclk_prev_r;
+  logic fv_frame_r;
+  logic [2:0] fv_bit_r;
+  logic [3:0] fv_bytes_r;
+  logic fv_write_r;
+  logic [6:0] fv_last_bits_r;
+  logic [7:0] fv_second_byte_r;
+  logic [7:0] fv_crc_r;
+  logic fv_crc_format_r;
+  logic fv_cs_fall;
+  logic fv_cs_rise;
+  logic fv_truncated;
+  logic fv_bad_length;
+  logic fv_bad_frame_end;
+
+  assign fv_cs_fall = fv_cs_prev_r && !cs_n_sync;
+  assign fv_cs_rise = !fv_cs_prev_r && cs_n_sync;
+  assign fv_truncated = (fv_bit_r != 3'd0) || (int'(fv_bytes_r) < 2);
+  assign fv_bad_length = fv_crc_format_r ? ((int'(fv_second_byte_r) < 1)
+      || (int'(fv_second_byte_r) > SPI_MAX_BYTES) || (int'(fv_bytes_r) != int'(fv_second_byte_r) + 3))
+      : (int'(fv_bytes_r) - 1 > SPI_MAX_BYTES);
+  assign fv_bad_frame_end = fv_cs_rise && fv_frame_r && fv_write_r
+      && (fv_truncated || fv_bad_length || (fv_crc_format_r && (fv_crc_r != 8'h00)));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fv_cs_prev_r <= 1'b1;
+      fv_sclk_prev_r <= 1'b0;
+      fv_frame_r <= 1'b0;
+      fv_bit_r <= '0;
+      fv_bytes_r <= '0;
+      fv_write_r <= 1'b0;
+      fv_last_bits_r <= '0;
+      fv_second_byte_r <= '0;
+      fv_crc_r <= SPI_CRC_INIT;
+      fv_crc_format_r <= 1'b0;
+    end else begin
+      fv_cs_prev_r   <= cs_n_sync;
+      fv_sclk_prev_r <= sclk_sync;
+      if (fv_cs_fall) begin
+        fv_frame_r <= 1'b1;
+        fv_bit_r <= '0;
+        fv_bytes_r <= '0;
+        fv_write_r <= 1'b0;
+        fv_last_bits_r <= '0;
+        fv_second_byte_r <= '0;
+        fv_crc_r <= SPI_CRC_INIT;
+        fv_crc_format_r <= spi_crc_enable;
+      end else if (fv_cs_rise) begin
+        fv_frame_r <= 1'b0;
+      end else if (fv_frame_r && !cs_n_sync && sclk_sync && !fv_sclk_prev_r) begin
+        fv_bit_r <= fv_bit_r + 1'b1;
+        fv_last_bits_r <= {fv_last_bits_r[5:0], mosi_sync};
+        if (fv_bit_r == 3'd7) begin
+          fv_bytes_r <= (fv_bytes_r == FV_BYTES_SAT) ? FV_BYTES_SAT : fv_bytes_r + 1'b1;
+          if (fv_bytes_r == 4'd1) begin
+            fv_second_byte_r <= {fv_last_bits_r, mosi_sync};
+          end
+        end
+        if ((fv_bytes_r == '0) && (fv_bit_r == 3'd0)) begin
+          fv_write_r <= mosi_sync;
+        end
+        fv_crc_r <= {fv_crc_r[6:0], 1'b0} ^ ((fv_crc_r[7] ^ mosi_sync) ? SPI_CRC_POLY : 8'h00);
+      end
+    end
+  end
+
+  // The registers a write can change
+  logic [$bits(
+timing_t
+)+$bits(
+mode_cfg_t
+)+FIELD_PARITY_W+2+FLAG_COUNT+FLAG2_COUNT-1:0] fv_written_regs;
+  assign fv_written_regs = {
+    u_regs.shadow_r,
+    u_regs.shadow_mode_r,
+    u_regs.shadow_parity_r,
+    u_regs.lock_r,
+    u_regs.crc_en_r,
+    u_regs.irq_mask_r,
+    u_regs.irq_mask2_r
+  };
+
+  // verilog_format: off  (the formatter splits the system calls in properties over lines)
+
+  p_correction_within_sjw : assert property (
+    @(posedge i_clk) disable iff (!i_rst_n || config_fault)
+    $past(i_rst_n) && !$past(config_fault) && !o_hard_sync
+    |-> fv_shift_within_sjw($past(position), position, $past(run_derived.bit_last),
+                            $past(run_derived.sjw_clks)))
+  else $error("top: correction_within_sjw");
+
+  p_one_sync_per_interval : assert property (
+    @(posedge i_clk) disable iff (!i_rst_n || config_fault)
+    o_hard_sync || o_resync |-> !fv_synced_r)
+  else $error("top: one_sync_per_interval");
+
+  // An edge with positive phase error (up to and including the sample clock) while the node
+  // drives dominant, hard sync not enabled, is never a resync
+  p_transmitter_rule : assert property (
+    @(posedge i_clk) disable iff (!i_rst_n || config_fault)
+    rx_fall && tx_dominant && !hs_enable && (position != '0) && (position <= run_derived.sp_pos)
+    |=> !o_resync)
+  else $error("top: transmitter_rule");
+
+  // A bad write frame brings no apply, and then no written register changes and no flag falls
+  p_bad_frame_changes_nothing : assert property (
+    @(posedge i_clk) disable iff (!i_rst_n)
+    fv_bad_frame_end
+    |=> !wr_apply
+        ##1 ($stable(fv_written_regs) && ((~u_regs.flags_r & $past(u_regs.flags_r)) == '0)
+             && ((~u_regs.flags2_r & $past(u_regs.flags2_r)) == '0)))
+  else $error("top: bad_frame_changes_nothing");
+
+  // verilog_format: on
+`endif
+
 endmodule

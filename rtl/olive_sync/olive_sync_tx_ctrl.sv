@@ -404,4 +404,54 @@ module olive_sync_tx_ctrl
   // verilog_format: on
 `endif
 
+  // Properties also proved by SymbiYosys (tests/olive_sync/formal)
+`ifndef SYNTHESIS
+  // Dominant runs of the transmit level and of the pin, this clock included, saturating above the
+  // allowed D + 1
+  localparam int FV_RUN_W = $clog2(DOM_TIMEOUT_CLKS + 3);
+  localparam logic [FV_RUN_W-1:0] FV_RUN_ALLOWED = FV_RUN_W'(DOM_TIMEOUT_CLKS + 1);
+  localparam logic [FV_RUN_W-1:0] FV_RUN_SAT = FV_RUN_W'(DOM_TIMEOUT_CLKS + 2);
+
+  logic [FV_RUN_W-1:0] fv_level_run_r;
+  logic [FV_RUN_W-1:0] fv_pin_run_r;
+  logic [FV_RUN_W-1:0] fv_level_run;
+  logic [FV_RUN_W-1:0] fv_pin_run;
+
+  always_comb begin
+    fv_level_run = '0;
+    fv_pin_run   = '0;
+    if (o_tx_level == DOMINANT) begin
+      fv_level_run = (fv_level_run_r == FV_RUN_SAT) ? FV_RUN_SAT : fv_level_run_r + 1'b1;
+    end
+    if (o_can_tx == DOMINANT) begin
+      fv_pin_run = (fv_pin_run_r == FV_RUN_SAT) ? FV_RUN_SAT : fv_pin_run_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fv_level_run_r <= '0;
+      fv_pin_run_r   <= '0;
+    end else begin
+      fv_level_run_r <= fv_level_run;
+      fv_pin_run_r   <= fv_pin_run;
+    end
+  end
+
+  // verilog_format: off  (the formatter splits the system calls in properties over lines)
+
+  p_tx_dominant_bounded : assert property (
+    @(posedge i_clk) disable iff (!i_rst_n || !chk_armed_r)
+    (fv_level_run <= FV_RUN_ALLOWED) && (fv_pin_run <= FV_RUN_ALLOWED))
+  else $error("tx_ctrl: tx_dominant_bounded");
+
+  p_holds_keep_pin_recessive : assert property (
+    @(posedge i_clk) disable iff (!i_rst_n || !chk_armed_r)
+    (i_mode == MODE_LISTEN_ONLY) || (i_mode == MODE_LOOPBACK_INTERNAL) || i_fail_silent
+    |=> (o_can_tx == RECESSIVE))
+  else $error("tx_ctrl: holds_keep_pin_recessive");
+
+  // verilog_format: on
+`endif
+
 endmodule

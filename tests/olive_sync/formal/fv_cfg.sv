@@ -24,6 +24,9 @@ module fv_cfg
   timing_derived_t derived;
   op_mode_e mode;
   logic sam;
+  timing_derived_t run_derived;
+  op_mode_e run_mode;
+  logic run_sam;
   logic pending;
   logic shadow_valid;
   logic commit;
@@ -49,6 +52,9 @@ module fv_cfg
       .o_derived         (derived),
       .o_mode            (mode),
       .o_sam             (sam),
+      .o_run_derived     (run_derived),
+      .o_run_mode        (run_mode),
+      .o_run_sam         (run_sam),
       .o_pending         (pending),
       .o_shadow_valid    (shadow_valid),
       .o_commit          (commit),
@@ -65,6 +71,9 @@ module fv_cfg
   mode_cfg_t prev_mode_r;
   logic prev_idle_end_r;
   logic prev_acceptable_r;
+  timing_derived_t prev_run_derived_r;
+  op_mode_e prev_run_mode_r;
+  logic prev_run_sam_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -74,6 +83,9 @@ module fv_cfg
     end
     prev_active_r <= active;
     prev_mode_r <= active_mode;
+    prev_run_derived_r <= run_derived;
+    prev_run_mode_r <= run_mode;
+    prev_run_sam_r <= run_sam;
     prev_idle_end_r <= i_bit_end && i_bus_idle && !i_spi_busy && !i_rx_pending
         && (i_rx_level == RECESSIVE);
     prev_acceptable_r <= timing_is_legal(
@@ -99,6 +111,23 @@ module fv_cfg
         .i_check(check),
         .i_ok   (!prev_valid_r || ((active == prev_active_r) && (active_mode == prev_mode_r))
                  || (commit && prev_idle_end_r && prev_acceptable_r))
+    );
+  end
+
+  // The set the timing units run on changes only as the active set does, or to the default set
+  // (the parameter set, NORMAL, SAM off) while fail-silent
+  localparam timing_derived_t DEFAULT_DERIVED = timing_derive_const(
+      DEFAULT_PRESCALER, DEFAULT_PROP_SEG, DEFAULT_PHASE_SEG1, DEFAULT_PHASE_SEG2, DEFAULT_SJW
+  );
+
+  if ((PROPERTY == "run_set_changes_at_commit_or_fault") || (PROPERTY == "all"))
+  begin : g_run_set_changes_at_commit_or_fault
+    fv_assert u_check (
+        .i_check(check),
+        .i_ok   (!prev_valid_r || ((run_derived == prev_run_derived_r) && (run_mode == prev_run_mode_r)
+                 && (run_sam == prev_run_sam_r)) || (commit && prev_idle_end_r && prev_acceptable_r)
+                 || (fail_silent && (run_derived == DEFAULT_DERIVED) && (run_mode == MODE_NORMAL)
+                     && !run_sam))
     );
   end
 

@@ -13,6 +13,7 @@ tx_dominant_bounded tx_ctrl
 holds_keep_pin_recessive tx_ctrl
 active_changes_at_commit cfg
 refused_set_never_active cfg
+run_set_changes_at_commit_or_fault cfg
 bad_frame_changes_nothing spi_regs
 
 [options]
