@@ -226,7 +226,8 @@ multiplies or divides per clock. The longest legal bit is 65 quanta x 255 = 16 5
 The bit-end and quantum-end compares of ``seg_fsm`` are bounded, as a backstop against any value
 the derived set may hold: a position at or beyond ``bit_last`` ends the bit (``>=``, not ``==``),
 a position at or beyond 16 574 (the last clock of the longest legal bit) ends it whatever
-``bit_last`` says, and a prescaler count whose next value is at or beyond P ends the quantum. With
+``bit_last`` says, a shortening whose sum c + SJWP reaches ``bit_last`` or 16 574 ends the bit in
+that clock (so no correction steps the position past the longest legal bit), and a prescaler count whose next value is at or beyond P ends the quantum. With
 every legal set these compares give exactly the bits of the table; with any other value bits keep
 ending, so sample points, the sampled-bit stream and the bus-idle count keep running
 (`Recovery on the default set`_).
@@ -613,13 +614,12 @@ x a period of 127), so every 1-, 2- and 3-bit error in the covered bytes of any 
   not LEN + 1), not counted as a CRC error.
 
 Worked examples (computed by ``tests/olive_sync/common/spi_crc8.py``, a Python model independent of
-the RTL; ``XX`` stands for the CRC byte of the write frame in its format with LEN, to be filled in
-from that model):
+the RTL):
 
 ======================================================  ======================================
 frame                                                   bytes
 ======================================================  ======================================
-write the default timing set to 0x08 .. 0x0C            MOSI ``88 05 05 08 04 03 03 XX``
+write the default timing set to 0x08 .. 0x0C            MOSI ``88 05 05 08 04 03 03 69``
 read ID (0x00), LEN 1                                   MOSI ``00 01 00``, MISO ``00 5C 44``
 ======================================================  ======================================
 
