@@ -226,8 +226,9 @@ multiplies or divides per clock. The longest legal bit is 65 quanta x 255 = 16 5
 The bit-end and quantum-end compares of ``seg_fsm`` are bounded, as a backstop against any value
 the derived set may hold: a position at or beyond ``bit_last`` ends the bit (``>=``, not ``==``),
 a position at or beyond 16 574 (the last clock of the longest legal bit) ends it whatever
-``bit_last`` says, a shortening whose sum c + SJWP reaches ``bit_last`` or 16 574 ends the bit in
-that clock (so no correction steps the position past the longest legal bit), and a prescaler count whose next value is at or beyond P ends the quantum. With
+``bit_last`` says, a shortening whose sum c + SJWP reaches ``bit_last`` or 16 574 and a lengthening at a position at
+or beyond 16 574 end the bit in that clock (so no correction steps the position past the longest
+legal bit), and a prescaler count whose next value is at or beyond P ends the quantum. With
 every legal set these compares give exactly the bits of the table; with any other value bits keep
 ending, so sample points, the sampled-bit stream and the bus-idle count keep running
 (`Recovery on the default set`_).

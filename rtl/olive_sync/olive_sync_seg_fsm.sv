@@ -76,7 +76,7 @@ module olive_sync_seg_fsm
   // position, so the action from resync only drives the final mux.
   always_comb begin
     position_inc = position_r + POS_ONE;
-    lengthen_position = position_inc - i_derived.sjw_clks;
+    lengthen_position = (position_r >= POS_LAST_MAX) ? POS_ZERO : (position_inc - i_derived.sjw_clks);
     shorten_sum = position_r + i_derived.sjw_clks;
     // c + 1 + SJWP reaches N when c + SJWP reaches N - 1: the shortened bit ends here (bounded)
     shorten_to_zero = (shorten_sum >= i_derived.bit_last) || (shorten_sum >= POS_LAST_MAX);
