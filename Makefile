@@ -1,16 +1,25 @@
-# olive_sync build: lint, test and elab for CI; pnr for a release.
+# olive_sync and olive_bsp build: lint, test and elab for CI; pnr for a release.
 # Every target fails when a tool it needs is missing.
 
+# olive_sync's file list and top, used by the release targets
 RTL_LIST := rtl/olive_sync/olive_sync.f
 TOP := olive_sync_top
 BUILD ?= build
-RTL_FILES := $(shell cat $(RTL_LIST))
-SV_FILES := $(sort $(wildcard rtl/olive_sync/*.sv tests/olive_sync/*/*.sv tests/olive_sync/*/*.v))
+
+# Blocks: each has rtl/<block>/<block>.f, top <block>_top and tests/<block>/. BLOCK=olive_bsp
+# restricts lint, test and elab to one block; the default takes every block and tests/system.
+BLOCKS := olive_sync olive_bsp
+BLOCK ?= $(BLOCKS)
+TEST_TREES := $(BLOCK) $(if $(filter-out $(BLOCK),$(BLOCKS)),,system)
+RTL_FILES := $(foreach block,$(BLOCKS),$(shell cat rtl/$(block)/$(block).f))
+SV_FILES := $(sort $(foreach tree,$(BLOCK),$(wildcard rtl/$(tree)/*.sv)) \
+  $(foreach tree,$(TEST_TREES),$(wildcard tests/$(tree)/*/*.sv tests/$(tree)/*/*.v)))
 FORMAT_FLAGS := --column_limit=100 --indentation_spaces=2
 
 # Named fixed seeds: every test runs once per seed
 SEED_NAMES := amber:1 basalt:2 cobalt:3
-TESTBENCHES := $(sort $(basename $(notdir $(wildcard tests/olive_sync/unit/tb_*.sv tests/olive_sync/top/tb_*.sv))))
+TESTBENCHES := $(sort $(basename $(notdir $(foreach tree,$(TEST_TREES), \
+  $(wildcard tests/$(tree)/unit/tb_*.sv tests/$(tree)/top/tb_*.sv)))))
 TB := $(TESTBENCHES)
 TEST_RUNS := $(foreach tb,$(TB),$(foreach s,$(SEED_NAMES),$(BUILD)/test/$(tb)/$(word 1,$(subst :, ,$(s))).result))
 
@@ -27,6 +36,7 @@ help:
 	@echo "make test   every unit and top-level test on the named seeds ($(SEED_NAMES))"
 	@echo "make test TB=tb_rx_filter   one test"
 	@echo "make elab   Yosys elaboration: no latch, loop, undriven or multiply driven net"
+	@echo "make lint test elab BLOCK=olive_bsp   one block ($(BLOCKS))"
 	@echo "make pnr    OpenROAD flow on sky130hd (release only)"
 	@echo "make gatesim   gate-level checks of the netlist from make pnr (release only)"
 
@@ -42,36 +52,48 @@ tools:
 
 lint: tools
 	@mkdir -p $(BUILD)/lint
-	verilator --lint-only -Wall -f $(RTL_LIST) --top-module $(TOP)
-	slang -f $(RTL_LIST) --top $(TOP) 2>&1 | tee $(BUILD)/lint/slang.log
-	@! grep -E "(warning|error):" $(BUILD)/lint/slang.log
-	@grep -q "Build succeeded: 0 errors, 0 warnings" $(BUILD)/lint/slang.log || \
-	  { echo "FAIL: slang summary line missing"; exit 1; }
+	@status=0; for block in $(BLOCK); do \
+	  echo "verilator --lint-only -Wall -f rtl/$$block/$$block.f --top-module $${block}_top"; \
+	  verilator --lint-only -Wall -f rtl/$$block/$$block.f --top-module $${block}_top || \
+	    { echo "FAIL: verilator lint $$block"; status=1; }; \
+	  log=$(BUILD)/lint/slang_$$block.log; \
+	  slang -f rtl/$$block/$$block.f --top $${block}_top > $$log 2>&1; cat $$log; \
+	  ! grep -E "(warning|error):" $$log || { echo "FAIL: slang $$block"; status=1; }; \
+	  grep -q "Build succeeded: 0 errors, 0 warnings" $$log || \
+	    { echo "FAIL: slang summary line missing for $$block"; status=1; }; \
+	done; exit $$status
 	@status=0; for f in $(SV_FILES); do \
 	  verible-verilog-format $(FORMAT_FLAGS) --verify $$f >/dev/null 2>&1 || \
 	    { echo "FAIL: format $$f"; status=1; }; \
 	done; exit $$status
-	@echo "lint: verilator, slang and format clean ($(words $(SV_FILES)) files checked)"
+	@echo "lint: verilator, slang ($(BLOCK)) and format clean ($(words $(SV_FILES)) files checked)"
 
 elab: tools
 	@mkdir -p $(BUILD)/elab
-	yosys -l $(BUILD)/elab/yosys.log -p "read_slang --ignore-assertions -D SYNTHESIS -f $(RTL_LIST) \
-	  --top $(TOP); hierarchy -check -top $(TOP); proc; flatten; opt_clean; \
-	  check -noinit -initdrv -nolatches; select -assert-none t:\$$dlatch t:\$$adlatch \
-	  t:\$$dlatchsr t:\$$sr; stat" >/dev/null
-	@grep -q "Found and reported 0 problems" $(BUILD)/elab/yosys.log || \
-	  { grep -E -i "warning|problem|loop|driver" $(BUILD)/elab/yosys.log; \
-	    echo "FAIL: elab check found problems or did not report"; exit 1; }
-	@echo "elab: $(TOP) elaborates; 0 problems (no latch, loop, undriven or multiply driven net)"
+	@status=0; for block in $(BLOCK); do \
+	  top=$${block}_top; log=$(BUILD)/elab/yosys_$$block.log; \
+	  echo "yosys: $$top from rtl/$$block/$$block.f, log $$log"; \
+	  yosys -l $$log -p "read_slang --ignore-assertions -D SYNTHESIS -f rtl/$$block/$$block.f \
+	    --top $$top; hierarchy -check -top $$top; proc; flatten; opt_clean; \
+	    check -noinit -initdrv -nolatches; select -assert-none t:\$$dlatch t:\$$adlatch \
+	    t:\$$dlatchsr t:\$$sr; stat" >/dev/null 2>&1; \
+	  if grep -q "Found and reported 0 problems" $$log; then \
+	    echo "elab: $$top elaborates; 0 problems (no latch, loop, undriven or multiply driven net)"; \
+	  else \
+	    grep -E -i "error|warning|problem|loop|driver" $$log | head -40; \
+	    echo "FAIL: elab $$top found problems or did not report"; status=1; \
+	  fi; \
+	done; exit $$status
 
 # One Verilator build per testbench, then one run per named seed
-TB_SOURCES := $(wildcard tests/olive_sync/*/*.sv tests/olive_sync/*/*.f tests/olive_sync/*/*.py)
+TB_SOURCES := $(wildcard tests/*/*/*.sv tests/*/*/*.f tests/*/*/*.py)
+RTL_LISTS := $(foreach block,$(BLOCKS),rtl/$(block)/$(block).f)
 
 define testbench_rules
-$(BUILD)/test/$(1)/V$(1): $(TB_SOURCES) $(wildcard $(RTL_FILES)) $(RTL_LIST)
+$(BUILD)/test/$(1)/V$(1): $(TB_SOURCES) $(wildcard $(RTL_FILES)) $(RTL_LISTS)
 	$$(call need_tool,verilator)
 	@mkdir -p $(BUILD)/test/$(1)
-	@dir=$$$$(dirname $$$$(ls tests/olive_sync/*/$(1).sv)); \
+	@dir=$$$$(dirname $$$$(ls tests/*/*/$(1).sv)); \
 	verilator $(VERILATOR_SIM_FLAGS) --top-module $(1) -Mdir $(BUILD)/test/$(1)/obj \
 	  -o ../V$(1) -f $$$$dir/$(1).f $$$$dir/$(1).sv > $(BUILD)/test/$(1)/build.log 2>&1 || \
 	  { tail -30 $(BUILD)/test/$(1)/build.log; echo "FAIL: build $(1)"; exit 1; }
@@ -88,19 +110,33 @@ $(foreach tb,$(TESTBENCHES),$(eval $(call testbench_rules,$(tb))))
 
 JOBS ?= $(shell nproc)
 
-# The CRC-8 model checks the specification's worked examples and the committed test vectors
+# The CRC models check their specification's worked examples (and olive_sync's test vectors)
 CRC_CHECK := $(BUILD)/test/spi_crc8/check.result
+CRC15_CHECK := $(BUILD)/test/bsp_crc15/check.result
+MODEL_CHECKS := $(if $(filter olive_sync,$(BLOCK)),$(CRC_CHECK)) \
+  $(if $(filter olive_bsp,$(BLOCK)),$(CRC15_CHECK))
+# A selected block without any testbench fails (unless one bench is named with TB=)
+MISSING_BENCHES := $(if $(filter file,$(origin TB)),$(foreach block,$(BLOCK), \
+  $(if $(wildcard tests/$(block)/unit/tb_*.sv tests/$(block)/top/tb_*.sv),,$(block))))
+MISSING_RESULTS := $(foreach block,$(MISSING_BENCHES),$(BUILD)/test/missing/$(block).result)
 
 test: tools
 	$(call need_tool,python3)
-	@rm -f $(TEST_RUNS) $(CRC_CHECK)
-	@$(MAKE) --no-print-directory -j$(JOBS) -k $(TEST_RUNS) || true
-	@mkdir -p $(dir $(CRC_CHECK))
-	@if python3 tests/olive_sync/common/spi_crc8.py --check tests/cases/olive_sync/spi_crc_vectors.txt \
-	  > $(BUILD)/test/spi_crc8/run.log 2>&1; then verdict=PASS; else verdict=FAIL; fi; \
+	@rm -f $(TEST_RUNS) $(CRC_CHECK) $(CRC15_CHECK)
+	@$(if $(strip $(TEST_RUNS)),$(MAKE) --no-print-directory -j$(JOBS) -k $(TEST_RUNS) || true,true)
+	@if [ -n "$(filter olive_sync,$(BLOCK))" ]; then mkdir -p $(dir $(CRC_CHECK)); \
+	  if python3 tests/olive_sync/common/spi_crc8.py --check tests/cases/olive_sync/spi_crc_vectors.txt \
+	    > $(BUILD)/test/spi_crc8/run.log 2>&1; then verdict=PASS; else verdict=FAIL; fi; \
 	  echo "$$verdict spi_crc8 worked examples and vectors log $(BUILD)/test/spi_crc8/run.log" \
-	  > $(CRC_CHECK)
-	@bash tests/summarize.sh $(TEST_RUNS) $(CRC_CHECK)
+	    > $(CRC_CHECK); fi
+	@if [ -n "$(filter olive_bsp,$(BLOCK))" ]; then mkdir -p $(dir $(CRC15_CHECK)); \
+	  if python3 tests/olive_bsp/common/bsp_crc15.py --check doc/olive_bsp.rst \
+	    > $(BUILD)/test/bsp_crc15/run.log 2>&1; then verdict=PASS; else verdict=FAIL; fi; \
+	  echo "$$verdict bsp_crc15 worked examples log $(BUILD)/test/bsp_crc15/run.log" \
+	    > $(CRC15_CHECK); fi
+	@for block in $(MISSING_BENCHES); do mkdir -p $(BUILD)/test/missing; \
+	  echo "FAIL $$block: no testbench found" > $(BUILD)/test/missing/$$block.result; done
+	@bash tests/summarize.sh $(TEST_RUNS) $(MODEL_CHECKS) $(MISSING_RESULTS)
 
 # Stock OpenROAD flow on sky130hd; work and results stay in the build folder
 pnr:

@@ -2,7 +2,7 @@
 # Runs one testbench on one named seed and writes <build>/<tb>/<seed>.result: PASS, FAIL or KNOWN.
 set -u
 tb=$1 seed_name=$2 seed=$3 build=$4
-dir=$(dirname "$(ls tests/olive_sync/*/"$tb".sv)")
+dir=$(dirname "$(ls tests/*/*/"$tb".sv)")
 out=$build/$tb/$seed_name
 mkdir -p "$out"
 log=$out/run.log
@@ -17,8 +17,11 @@ if [ -z "$result_line" ]; then verdict=FAIL; reason="${reason:+$reason, }no RESU
 if ! echo "$result_line" | grep -qE "cases=[1-9][0-9]* errors=0$"; then
   verdict=FAIL; reason="${reason:+$reason, }$result_line"
 fi
+# A bench's own block may bring its sigrok check; olive_sync's is the default
+checker=$dir/sigrok_check.py
+[ -f "$checker" ] || checker=tests/olive_sync/top/sigrok_check.py
 if grep -qx "# sigrok" "$dir/$tb.f"; then
-  if ! python3 tests/olive_sync/top/sigrok_check.py "$out/$tb.vcd" "$out/$tb.frames" >>"$log" 2>&1; then
+  if ! python3 "$checker" "$out/$tb.vcd" "$out/$tb.frames" >>"$log" 2>&1; then
     verdict=FAIL; reason="${reason:+$reason, }sigrok check failed"
   fi
 fi
