@@ -429,8 +429,9 @@ Error and overload frames
 * Delimiter: seven more recessive bits (index 0 .. 6). Dominant at index 0 .. 5: form error, a new
   error flag. Dominant at index 6 (the eighth delimiter bit): overload condition. Then
   intermission.
-* A bit error in an own active flag (sampled recessive) starts a new active error flag in the next
-  bit (index 0), for an error flag and for an overload flag alike.
+* A bit error in an own active flag (sampled recessive) starts a new error flag in the next bit
+  (index 0), for an error flag and for an overload flag alike; it is active or passive as
+  ``i_error_passive`` reads in that step.
 
 Overload conditions (ISO 11898-1, overload frame), each starting an overload flag in the next bit:
 dominant at intermission index 0 or 1, a receiver's dominant last EOF bit, dominant at the eighth
@@ -444,7 +445,8 @@ Bus-off
 -------
 
 In a step with ``i_bus_off`` high the node enters ``FLD_BUS_OFF`` from any state: recessive,
-enable 0, no delivery, no captures; an attempt in progress ends with ``o_tx_error``. It counts
+enable 0, no delivery, no captures; an attempt in progress ends with ``o_tx_error``. In the entry
+step nothing else happens (no error, SOF, EOF, delivery, capture or event). It counts
 consecutive recessive bits from the next step; every eleventh gives ``FC_IDLE_11`` and the count
 restarts, a dominant bit restarts it. In a step in ``FLD_BUS_OFF`` with ``i_bus_off`` low the node
 goes to ``FLD_INTEGRATE`` with a count of 0. The bit already loaded when bus-off arrives (for
@@ -770,11 +772,14 @@ Assertions
 At the end of each module, active after reset:
 
 * top: ``o_tx_bit`` and ``o_tx_enable`` change only in the clock after a step (stable from the clock
-  after the sample point); at ``i_tx_point`` they equal the values loaded in the last step.
+  after the sample point to the end of the next step); ``i_tx_point`` never comes in a step clock.
 * top: the bits sent with enable 1 in a frame never hold six equal bits in the stuffed region (the
   stuff rule on the bits sent).
-* top: when ``i_bit_error`` is high, ``o_tx_enable`` was 1 and the sampled bit differs from
-  ``o_tx_bit``; outside listen-only the converse holds too.
+* top: from the first transmit point after reset, when ``i_bit_error`` is high, ``o_tx_enable`` is
+  1 and the sampled bit differs from ``o_tx_bit``; outside listen-only the converse holds too.
+* top: captures and events only in the clock after a step; frame strobes only in a step; the CRC
+  zero flag agrees with the register; one transmit status per accepted request, at most two
+  requests held.
 * proto: at most one fault-confinement rule due per step; only one of ``o_tx_start``,
   ``o_tx_done``, ``o_tx_lost``, ``o_tx_error`` per step; no enable and no delivery in listen-only
   (enable), integration or bus-off; no event in listen-only or integration, and none but
