@@ -51,29 +51,41 @@ module olive_bsp_crc
 
   // Assertions
 `ifndef SYNTHESIS
+  // Checker state only. Before the first reset the design state is arbitrary, so the assertions
+  // start with it; the flag needs a known value before any reset, hence its initializer.
+  /* verilator lint_off PROCASSINIT */  // the arming flag is set by reset, cleared only at time 0
+  logic chk_armed_r = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chk_armed_r <= 1'b1;
+    end
+  end
+
   // verilog_format: off  (the formatter splits the system calls in properties over lines)
 
   // The register shifts only in a step
   a_shift_in_step : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !chk_armed_r)
     i_shift |-> i_step)
   else $error("CRC shift outside a step");
 
   // The register holds between steps
   a_hold_between_steps : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !chk_armed_r)
     !i_step |=> $stable(crc_r))
   else $error("CRC register changed between steps");
 
   // The zero flag is the register's
   a_zero_flag : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !chk_armed_r)
     o_zero == (crc_r == CRC_ZERO))
   else $error("CRC zero flag disagrees with the register");
 
   // Shifting in the sent CRC bit clears the feedback: the remainder walks out
   a_msb_clears_feedback : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !chk_armed_r)
     (i_step && i_shift && !i_sof && (i_bit == crc_r[CRC_W-1])) |=>
       (crc_r == {$past(crc_r[CRC_W-2:0]), 1'b0}))
   else $error("CRC step with the register's own bit did not shift the remainder out");
