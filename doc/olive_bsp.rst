@@ -705,7 +705,7 @@ port                  dir  width  kind   meaning
 ``i_tx_field_bit``    in   1      comb   from tx_frame ``o_bit``
 ``o_tx_bit``          out  1      flop   next bit (reset recessive)
 ``o_tx_enable``       out  1      flop   drives it (reset 0)
-``o_frame_sof``       out  1      comb   current bit is SOF (stuff, crc and rx_frame ``i_sof``)
+``o_frame_sof``       out  1      comb   current bit is SOF, sampled dominant (stuff, crc, rx_frame ``i_sof``)
 ``o_stuff_last``      out  1      comb   current bit is the frame bit ``FLD_CRC`` index 14
 ``o_frame_clear``     out  1      comb   error or bus-off entry in this step (stuff ``i_clear``)
 ``o_crc_shift``       out  1      comb   current bit is SOF or a frame bit of ``FLD_ID_A`` .. ``FLD_CRC``

@@ -624,7 +624,7 @@ module olive_bsp_proto
   end
 
   // Unit strobes in the step clock
-  assign o_frame_sof = step && !i_bus_off && ((field_r == FLD_SOF) || sof_sampled);
+  assign o_frame_sof = step && !i_bus_off && (((field_r == FLD_SOF) && sampled_dominant) || sof_sampled);
   assign o_stuff_last = step && (field_r == FLD_CRC) && (index_r == CRC_LAST) && !i_stuff_bit;
   assign o_frame_clear = any_error || (step && bus_off_entry);
   assign o_crc_shift = step && (o_frame_sof ||
@@ -662,33 +662,42 @@ module olive_bsp_proto
 
   // Assertions
 `ifndef SYNTHESIS
+  // The checks start with the first reset: before it the state is whatever power-up left
+  logic checks_on;
+  initial checks_on = 1'b0;
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      checks_on <= 1'b1;
+    end
+  end
+
   // At most one fault-confinement rule is due per bit
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(fc_due))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) $onehot0(fc_due))
   else $error("two fault-confinement events due in one bit: %b", fc_due);
   // At most one attempt strobe per bit
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) $onehot0(
       {o_tx_start, o_tx_done, o_tx_lost, o_tx_error}
   ))
   else $error("two attempt strobes in one bit");
   // Listen-only, integration and bus-off never drive the bus
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     (step && (i_listen_only || i_bus_off)) |=> !tx_enable_r)
   else $error("bus driven in listen-only or bus-off");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     ((field_r == FLD_INTEGRATE) || (field_r == FLD_BUS_OFF)) |-> !tx_enable_r)
   else $error("bus driven while integrating or bus-off");
   // No delivery without integration, no event in listen-only or integration
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     o_rx_deliver |-> ((field_r == FLD_EOF) && !i_bus_off))
   else $error("delivery outside the end of frame");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     (step && (i_listen_only || (field_r == FLD_INTEGRATE))) |=> !fc_valid_r)
   else $error("fault-confinement event in listen-only or integration");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     (step && (field_r == FLD_BUS_OFF)) |=> (!fc_valid_r || (fc_kind_r == FC_IDLE_11)))
   else $error("event other than 11 recessive bits in bus-off");
   // The state moves only in a step
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !step |=> ($stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) !step |=> ($stable(
       field_r
   ) && $stable(
       index_r
@@ -699,7 +708,7 @@ module olive_bsp_proto
   )))
   else $error("protocol state changed between sample points");
   // A start needs a pending request
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tx_start |-> i_tx_pending)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) o_tx_start |-> i_tx_pending)
   else $error("attempt started without a pending request");
 `endif
 

@@ -191,6 +191,15 @@ module olive_bsp_top
 
   // Cross-unit assertions
 `ifndef SYNTHESIS
+  // The checks start with the first reset: before it the state is whatever power-up left
+  logic checks_on;
+  initial checks_on = 1'b0;
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      checks_on <= 1'b1;
+    end
+  end
+
   localparam int OUTSTANDING_W = 2;
   localparam int TX_QUEUE_DEPTH = 2;
 
@@ -199,6 +208,18 @@ module olive_bsp_top
   logic                     sent_last_r;
   logic [OUTSTANDING_W-1:0] outstanding_r;
   logic                     sent_in_region;
+  logic                     next_bit_changed;
+  logic                     next_bit_r;
+  logic                     next_enable_r;
+  logic                     step_or_reset_r;
+
+  // Checker history without reset: the clock before, including a reset clock
+  always_ff @(posedge i_clk) begin
+    next_bit_r <= o_tx_bit;
+    next_enable_r <= o_tx_enable;
+    step_or_reset_r <= i_sample_point || !i_rst_n;
+  end
+  assign next_bit_changed = (o_tx_bit != next_bit_r) || (o_tx_enable != next_enable_r);
 
   // The bits this node drives in the stuffed region, including the stuff bit after the CRC
   assign sent_in_region = o_tx_enable && o_transmitting &&
@@ -230,53 +251,47 @@ module olive_bsp_top
   end
 
   // The next bit is stable from the clock after the sample point to the end of the next step
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ($changed(
-      o_tx_bit
-  ) || $changed(
-      o_tx_enable
-  )) |-> $past(
-      i_sample_point
-  ))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) next_bit_changed |-> step_or_reset_r)
   else $error("next bit changed outside a sample-point clock");
   // The transmit point never falls in the step clock (bit contract)
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_tx_point && i_sample_point))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) !(i_tx_point && i_sample_point))
   else $error("transmit point in the sample-point clock");
   // The stuff rule on the bits sent: never six equal bits in the stuffed region
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sent_run_r <= 3'(STUFF_WIDTH))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) sent_run_r <= 3'(STUFF_WIDTH))
   else $error("six equal bits sent in the stuffed region");
   // The engine's bit error agrees with what was sent and sampled
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     (i_bit_error && tx_point_seen_r) |->
       (i_sample_point && o_tx_enable && (o_tx_bit != i_sampled_bit)))
   else $error("engine bit error without a difference between sent and sampled");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     (i_sample_point && tx_point_seen_r && o_tx_enable && (o_tx_bit != i_sampled_bit) &&
      !i_listen_only) |-> i_bit_error)
   else $error("sent and sampled differ without the engine's bit error");
   // One event per bit: the event strobes only follow a sample-point clock
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     (o_fc_valid || o_err_valid || o_arb_lost_valid) |-> $past(
       i_sample_point
   ))
   else $error("event outside the clock after a sample point");
   // Transmit handshake: one status per accepted request, at most two outstanding
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     o_tx_status_valid |-> (outstanding_r != '0))
   else $error("transmit status without a request");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     outstanding_r <= OUTSTANDING_W'(TX_QUEUE_DEPTH))
   else $error("more than two transmit requests held");
   // Receive handshake: the record holds until the host takes it
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     (o_rx_valid && !i_rx_ready) |=> (o_rx_valid && $stable(
       o_rx_frame
   )))
   else $error("received record changed or dropped before the host took it");
   // The CRC register and its zero flag agree
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) crc_zero == (crc_value == '0))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on) crc_zero == (crc_value == '0))
   else $error("CRC zero flag disagrees with the register");
   // Frame strobes only from a step
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     (rx_deliver || tx_start || tx_done || tx_lost || tx_error) |-> i_sample_point)
   else $error("frame strobe outside a sample-point clock");
 `endif
