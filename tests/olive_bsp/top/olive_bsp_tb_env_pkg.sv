@@ -135,6 +135,7 @@ package olive_bsp_tb_env_pkg;
     endfunction
   endclass
 
+  localparam realtime CLOCK_PERIOD = 25ns;
   localparam longint ALL_VIEWS = 64'hFFFF_FFFF_FFFF_FFFF;
   localparam longint DUT_VIEW = 64'h1;
 
@@ -203,7 +204,7 @@ package olive_bsp_tb_env_pkg;
     longint clock_count;
     longint bit_count;
     bit bus_trace[$];
-    event bit_event;
+    int quiet_bits;
 
     // Measurements and logs
     completion_t completions[$];
@@ -267,6 +268,7 @@ package olive_bsp_tb_env_pkg;
       stuck_dominant = 0;
       clock_count = 0;
       bit_count = 0;
+      quiet_bits = 0;
       eof_pending = 0;
       gap_measure = 0;
       expected_gap = INTERMISSION_BITS;
@@ -500,7 +502,7 @@ package olive_bsp_tb_env_pkg;
       void'(observer.step(raw_bit));
       bus_trace.push_back(raw_bit);
       bit_count++;
-      ->bit_event;
+      quiet_bits = (everyone_idle() && bus_quiet()) ? quiet_bits + 1 : 0;
     endfunction
 
     // Host side, from the pins of this clock
@@ -616,21 +618,22 @@ package olive_bsp_tb_env_pkg;
         previous_was_step = 1;
       end
       if (reference.out.fc_valid) dut_counters.apply(reference.out.fc_kind);
-      vif.rst_n <= in.rst_n;
-      vif.sample_point <= in.sample_point;
-      vif.sampled_bit <= in.sampled_bit;
-      vif.bit_error <= in.bit_error;
-      vif.tx_point <= in.tx_point;
-      vif.listen_only <= in.listen_only;
-      vif.loopback <= in.loopback;
-      vif.self_rx <= in.self_rx;
-      vif.single_shot <= in.single_shot;
-      vif.error_passive <= in.error_passive;
-      vif.bus_off <= in.bus_off;
-      vif.tx_valid <= in.tx_valid;
-      vif.tx_frame <= in.tx_frame;
-      vif.tx_abort <= in.tx_abort;
-      vif.rx_ready <= in.rx_ready;
+      // Written at the falling edge, so blocking writes reach the block before its rising edge
+      vif.rst_n = in.rst_n;
+      vif.sample_point = in.sample_point;
+      vif.sampled_bit = in.sampled_bit;
+      vif.bit_error = in.bit_error;
+      vif.tx_point = in.tx_point;
+      vif.listen_only = in.listen_only;
+      vif.loopback = in.loopback;
+      vif.self_rx = in.self_rx;
+      vif.single_shot = in.single_shot;
+      vif.error_passive = in.error_passive;
+      vif.bus_off = in.bus_off;
+      vif.tx_valid = in.tx_valid;
+      vif.tx_frame = in.tx_frame;
+      vif.tx_abort = in.tx_abort;
+      vif.rx_ready = in.rx_ready;
       clock_count++;
       if (reference.engine.model_faults + reference.model_faults > 0) begin
         fail("reference model broke one of its own rules");
@@ -639,13 +642,22 @@ package olive_bsp_tb_env_pkg;
       end
     endfunction
 
+    // Scenarios poll at a fraction of the shortest bit; the clocks themselves run in the
+    // bench's clock process, which keeps the coroutine overhead of the waits low
     task automatic run_clocks(input int count);
-      repeat (count) @(negedge vif.i_clk);
+      #(CLOCK_PERIOD * count);
     endtask
 
-    // Scenarios wait bit by bit; the clocks themselves run in the bench's clock process
+    task automatic poll();
+      int clocks;
+      clocks = source.min_bit_clocks() / 2;
+      #(CLOCK_PERIOD * ((clocks > 0) ? clocks : 1));
+    endtask
+
     task automatic run_bits(input int count);
-      repeat (count) @(bit_event);
+      longint target;
+      target = bit_count + count;
+      while (bit_count < target) poll();
     endtask
 
     task automatic reset_dut(input int clocks);
@@ -671,12 +683,10 @@ package olive_bsp_tb_env_pkg;
     // Runs until every queue is empty and the bus has been idle for a while; a time-out fails
     task automatic run_until_quiet(input int max_bits, input string what);
       longint start;
-      int quiet;
       start = bit_count;
-      quiet = 0;
-      while (quiet < 12) begin
-        run_bits(1);
-        quiet = (everyone_idle() && bus_quiet()) ? quiet + 1 : 0;
+      quiet_bits = 0;
+      while (quiet_bits < 12) begin
+        poll();
         if (bit_count - start > max_bits) begin
           fail($sformatf("%s: not finished after %0d bits", what, max_bits));
           return;
@@ -714,7 +724,7 @@ package olive_bsp_tb_env_pkg;
       longint start;
       start = bit_count;
       while (!(reference.on_bus && reference.engine.field == field)) begin
-        run_bits(1);
+        poll();
         if (bit_count - start > max_bits) begin
           fail($sformatf("request not on the bus at %s within %0d bits", field.name(), max_bits));
           return;
