@@ -719,6 +719,19 @@ package olive_bsp_tb_env_pkg;
       $display("FIGURE %s %s=%s target=%s %s", tb_name, name, value, target, note);
     endfunction
 
+    // Mode inputs change only while the block is idle (or not integrated)
+    task automatic wait_idle();
+      longint start;
+      start = bit_count;
+      while (!(reference.engine.field inside {FLD_IDLE, FLD_INTEGRATE, FLD_BUS_OFF})) begin
+        poll();
+        if (bit_count - start > 5000) begin
+          fail("block not idle within 5000 bits");
+          return;
+        end
+      end
+    endtask
+
     // Runs until the block's model is at a position with its request on the bus
     task automatic run_until_on_bus(input field_e field, input int max_bits);
       longint start;

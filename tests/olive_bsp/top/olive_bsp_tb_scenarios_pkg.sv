@@ -774,6 +774,7 @@ package olive_bsp_tb_scenarios_pkg;
     task automatic modes(ref int cases_run);
       frame_t mine;
       env.clear_logs();
+      env.wait_idle();
       env.dut_listen_only = 1;
       env.run_bits(12);
       for (int i = 0; i < 3; i++) env.nodes[i].queue.push_back(env.generator.random_frame());
@@ -793,6 +794,7 @@ package olive_bsp_tb_scenarios_pkg;
       env.check(env.dut_events.size() == 0, "listen-only: no events");
       env.check(env.statuses_seen == 0, "listen-only: request kept");
       env.check(env.dut_errors_seen > 0, "listen-only: local error detected");
+      env.wait_idle();
       env.dut_listen_only = 0;
       env.run_until_quiet(2000, "listen-only, then normal");
       env.check(env.statuses_seen == 1, "listen-only: request sent after the mode ends");
@@ -800,6 +802,7 @@ package olive_bsp_tb_scenarios_pkg;
       // Loopback with nobody to acknowledge: the frame is accepted and delivered to itself
       env.clear_logs();
       foreach (env.nodes[i]) env.nodes[i].listen_only = 1;
+      env.wait_idle();
       env.dut_loopback = 1;
       env.run_bits(12);
       for (int i = 0; i < 3; i++) env.host_queue.push_back(env.generator.random_frame());
@@ -808,17 +811,20 @@ package olive_bsp_tb_scenarios_pkg;
                 "loopback: three sent and delivered to itself");
       check_deliveries("loopback");
       foreach (env.nodes[i]) env.nodes[i].listen_only = 0;
+      env.wait_idle();
       env.dut_loopback = 0;
       env.run_bits(12);
       cases_run++;
       // Self-reception
       env.clear_logs();
+      env.wait_idle();
       env.dut_self_rx = 1;
       env.run_bits(12);
       for (int i = 0; i < 3; i++) env.host_queue.push_back(env.generator.random_frame());
       env.nodes[0].queue.push_back(env.generator.random_frame());
       env.run_until_quiet(1500, "self-reception");
       check_deliveries("self-reception");
+      env.wait_idle();
       env.dut_self_rx = 0;
       env.run_bits(12);
       cases_run++;
@@ -1030,6 +1036,26 @@ package olive_bsp_tb_scenarios_pkg;
           ));
       if (event_kind != FC_NONE) expect_event(label, event_kind);
     endfunction
+
+    // A bus held dominant: in idle it is an SOF, the sixth dominant bit a stuff error, then the
+    // wait after the flag counts each further sequence of eight dominant bits
+    task automatic stuck_dominant(ref int cases_run);
+      env.clear_logs();
+      env.dut_counters.clear();
+      foreach (env.nodes[i]) env.nodes[i].counters.clear();
+      env.stuck_dominant = 1;
+      env.run_bits(60);
+      env.stuck_dominant = 0;
+      env.run_until_quiet(1000, "stuck dominant");
+      env.check(env.dut_errors_seen > 0 && env.first_error.err_kind == ERR_STUFF,
+                "stuck dominant: a stuff error first");
+      expect_event("stuck dominant", FC_RX_ERROR_8);
+      env.nodes[0].queue.push_back(env.generator.random_frame());
+      env.host_queue.push_back(env.generator.random_frame());
+      env.run_until_quiet(1000, "traffic after stuck dominant");
+      check_deliveries("traffic after stuck dominant");
+      cases_run++;
+    endtask
   endclass
 
 endpackage

@@ -70,6 +70,7 @@ module tb_bsp_top_models;
       run.bus_off(env.cases, idle_events);
       run.modes(env.cases);
       run.overrun(env.cases);
+      run.stuck_dominant(env.cases);
       run.abort_and_single_shot(env.cases);
       run.reset_in_operation(env.cases);
     end
