@@ -205,6 +205,11 @@ package olive_bsp_tb_env_pkg;
     longint bit_count;
     bit bus_trace[$];
     int quiet_bits;
+    bit step_passive;
+    bit step_listen_only;
+    bit step_bus_off;
+    int flag_checks;
+    int flag_errors;
 
     // Measurements and logs
     completion_t completions[$];
@@ -269,6 +274,8 @@ package olive_bsp_tb_env_pkg;
       clock_count = 0;
       bit_count = 0;
       quiet_bits = 0;
+      flag_checks = 0;
+      flag_errors = 0;
       eof_pending = 0;
       gap_measure = 0;
       expected_gap = INTERMISSION_BITS;
@@ -538,6 +545,22 @@ package olive_bsp_tb_env_pkg;
       if (pins.rx_overrun) overruns++;
       if (pins.arb_lost_valid) arb_losses++;
       if (pins.err_valid) begin
+        // The flag starts in the bit after the detection: the bit loaded in that step
+        if (!step_bus_off) begin
+          bit active;
+          active = !step_passive && !step_listen_only;
+          flag_checks++;
+          if (pins.tx_enable != active || pins.tx_bit != !active) begin
+            flag_errors++;
+            fail($sformatf(
+                 "%s error: next bit %b enable %b, the first bit of a%s flag expected",
+                 pins.err_kind.name(),
+                 pins.tx_bit,
+                 pins.tx_enable,
+                 active ? "n active" : " passive"
+                 ));
+          end
+        end
         if (dut_errors_seen == 0) first_error = pins;
         dut_errors_seen++;
       end
@@ -600,6 +623,11 @@ package olive_bsp_tb_env_pkg;
         in.error_passive = modes.error_passive;
         in.bus_off = modes.bus_off;
         if (modes.bus_off) bus_off_seen = 1;
+        if (sample_point) begin
+          step_passive = modes.error_passive;
+          step_listen_only = modes.listen_only;
+          step_bus_off = modes.bus_off;
+        end
       end
       in.single_shot = dut_single_shot;
       host_inputs(pins, in);

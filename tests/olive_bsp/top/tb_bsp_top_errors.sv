@@ -51,7 +51,11 @@ module tb_bsp_top_errors;
       env.figure(
           "error_detections_not_at_model_bit", $sformatf("%0d", env.mismatch_err), "0", $sformatf(
           "(%0d field disturbances, %0d in flags and overload frames)", sweep_cases, flag_cases));
-      env.figure("flags_not_at_model_bit", $sformatf("%0d", env.mismatch_bit), "0", "");
+      env.figure("flags_not_at_model_bit", $sformatf("%0d", env.mismatch_bit), "0", $sformatf(
+                 "(and %0d of %0d flags not starting in the bit after the detection)",
+                 env.flag_errors,
+                 env.flag_checks
+                 ));
       env.figure("event_lists_differing", $sformatf("%0d", env.mismatch_fc), "0", $sformatf(
                  "(%0d events from the block)", env.dut_events_total));
       env.figure("longest_superposed_flag_bits", $sformatf("%0d", longest), "12",
