@@ -65,6 +65,7 @@ module tb_bsp_top_models;
       run.error_sweep(disturbances);
       run.flag_scenarios(disturbances, longest);
       run.passive_ack(disturbances);
+      run.random_errors(200, disturbances);
       env.check(longest <= 12, $sformatf("models: longest superposed flag %0d bits", longest));
       run.suspend(env.cases);
       run.bus_off(env.cases, idle_events);
