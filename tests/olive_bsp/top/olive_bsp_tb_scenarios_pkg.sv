@@ -1063,9 +1063,23 @@ package olive_bsp_tb_scenarios_pkg;
     task automatic random_errors(input int count, ref int cases_run);
       field_e fields[$];
       int widths[$];
-      fields = '{FLD_ID_A, FLD_SRR_RTR, FLD_IDE, FLD_ID_B, FLD_RTR, FLD_R1, FLD_R0, FLD_DLC,
-                 FLD_DATA, FLD_CRC, FLD_CRC_DELIM, FLD_ACK_SLOT, FLD_ACK_DELIM, FLD_EOF,
-                 FLD_INTERMISSION};
+      fields = '{
+          FLD_ID_A,
+          FLD_SRR_RTR,
+          FLD_IDE,
+          FLD_ID_B,
+          FLD_RTR,
+          FLD_R1,
+          FLD_R0,
+          FLD_DLC,
+          FLD_DATA,
+          FLD_CRC,
+          FLD_CRC_DELIM,
+          FLD_ACK_SLOT,
+          FLD_ACK_DELIM,
+          FLD_EOF,
+          FLD_INTERMISSION
+      };
       widths = '{11, 1, 1, 18, 1, 1, 1, 4, 16, 15, 1, 1, 1, 7, 3};
       env.dut_counters.clear();
       foreach (env.nodes[i]) env.nodes[i].counters.clear();
@@ -1073,23 +1087,26 @@ package olive_bsp_tb_scenarios_pkg;
         injection disturbance;
         frame_t frame;
         int pick;
+        int index;
         int who;
+        int other;
         longint mask;
         string label;
         env.clear_logs();
         frame = env.generator.random_frame();
         pick  = $urandom_range(0, fields.size() - 1);
-        case ($urandom_range(0, 4))
+        case ($urandom_range(
+            0, 4
+        ))
           0: mask = ALL_VIEWS;
           1: mask = DUT_VIEW;
           2: mask = 64'h2;
           3: mask = 64'h4;
           default: mask = 64'($urandom_range(1, 15));
         endcase
-        label = $sformatf("random disturbance %0d at %s.%0d", i, fields[pick].name(),
-                          $urandom_range(0, widths[pick] - 1));
-        disturbance = new(label, 0, fields[pick], $urandom_range(0, widths[pick] - 1), 0, mask,
-                          INJ_FLIP, 1);
+        index = $urandom_range(0, widths[pick] - 1);
+        label = $sformatf("random disturbance %0d at %s.%0d", i, fields[pick].name(), index);
+        disturbance = new(label, 0, fields[pick], index, 0, mask, INJ_FLIP, 1);
         if ($urandom_range(0, 5) == 0) begin
           disturbance.index = -1;
           disturbance.on_stuff = 1;
@@ -1097,15 +1114,15 @@ package olive_bsp_tb_scenarios_pkg;
         end
         if ($urandom_range(0, 7) == 0) begin
           disturbance.action = INJ_DOMINANT;
-          disturbance.bits = $urandom_range(1, 20);
+          disturbance.bits   = $urandom_range(1, 20);
         end
         env.injections.push_back(disturbance);
         who = $urandom_range(0, env.nodes.size());
         if (who == 0) env.host_queue.push_back(frame);
         else env.nodes[who-1].queue.push_back(frame);
+        other = $urandom_range(0, env.nodes.size() - 1);
         if ($urandom_range(0, 2) == 0)
-          env.nodes[$urandom_range(0, env.nodes.size() - 1)].queue.push_back(
-              env.generator.random_frame());
+          env.nodes[other].queue.push_back(env.generator.random_frame());
         env.run_until_quiet(8000, label);
         cases_run++;
       end
