@@ -774,6 +774,7 @@ package olive_bsp_tb_scenarios_pkg;
     task automatic modes(ref int cases_run);
       frame_t mine;
       env.clear_logs();
+      env.wait_idle();
       env.dut_listen_only = 1;
       env.run_bits(12);
       for (int i = 0; i < 3; i++) env.nodes[i].queue.push_back(env.generator.random_frame());
@@ -793,6 +794,7 @@ package olive_bsp_tb_scenarios_pkg;
       env.check(env.dut_events.size() == 0, "listen-only: no events");
       env.check(env.statuses_seen == 0, "listen-only: request kept");
       env.check(env.dut_errors_seen > 0, "listen-only: local error detected");
+      env.wait_idle();
       env.dut_listen_only = 0;
       env.run_until_quiet(2000, "listen-only, then normal");
       env.check(env.statuses_seen == 1, "listen-only: request sent after the mode ends");
@@ -800,6 +802,7 @@ package olive_bsp_tb_scenarios_pkg;
       // Loopback with nobody to acknowledge: the frame is accepted and delivered to itself
       env.clear_logs();
       foreach (env.nodes[i]) env.nodes[i].listen_only = 1;
+      env.wait_idle();
       env.dut_loopback = 1;
       env.run_bits(12);
       for (int i = 0; i < 3; i++) env.host_queue.push_back(env.generator.random_frame());
@@ -808,17 +811,20 @@ package olive_bsp_tb_scenarios_pkg;
                 "loopback: three sent and delivered to itself");
       check_deliveries("loopback");
       foreach (env.nodes[i]) env.nodes[i].listen_only = 0;
+      env.wait_idle();
       env.dut_loopback = 0;
       env.run_bits(12);
       cases_run++;
       // Self-reception
       env.clear_logs();
+      env.wait_idle();
       env.dut_self_rx = 1;
       env.run_bits(12);
       for (int i = 0; i < 3; i++) env.host_queue.push_back(env.generator.random_frame());
       env.nodes[0].queue.push_back(env.generator.random_frame());
       env.run_until_quiet(1500, "self-reception");
       check_deliveries("self-reception");
+      env.wait_idle();
       env.dut_self_rx = 0;
       env.run_bits(12);
       cases_run++;
@@ -1030,6 +1036,97 @@ package olive_bsp_tb_scenarios_pkg;
           ));
       if (event_kind != FC_NONE) expect_event(label, event_kind);
     endfunction
+
+    // A bus held dominant: in idle it is an SOF, the sixth dominant bit a stuff error, then the
+    // wait after the flag counts each further sequence of eight dominant bits
+    task automatic stuck_dominant(ref int cases_run);
+      env.clear_logs();
+      env.dut_counters.clear();
+      foreach (env.nodes[i]) env.nodes[i].counters.clear();
+      env.stuck_dominant = 1;
+      env.run_bits(60);
+      env.stuck_dominant = 0;
+      env.run_until_quiet(1000, "stuck dominant");
+      env.check(env.dut_errors_seen > 0 && env.first_error.err_kind == ERR_STUFF,
+                "stuck dominant: a stuff error first");
+      expect_event("stuck dominant", FC_RX_ERROR_8);
+      env.nodes[0].queue.push_back(env.generator.random_frame());
+      env.host_queue.push_back(env.generator.random_frame());
+      env.run_until_quiet(1000, "traffic after stuck dominant");
+      check_deliveries("traffic after stuck dominant");
+      cases_run++;
+    endtask
+
+    // Random disturbances on random traffic: random field and bit, stuff or frame bit, random
+    // set of nodes that see it, flips and dominant bursts; the error counters of every node run
+    // free, so error-passive flags, suspend and bus-off come up on their own
+    task automatic random_errors(input int count, ref int cases_run);
+      field_e fields[$];
+      int widths[$];
+      fields = '{
+          FLD_ID_A,
+          FLD_SRR_RTR,
+          FLD_IDE,
+          FLD_ID_B,
+          FLD_RTR,
+          FLD_R1,
+          FLD_R0,
+          FLD_DLC,
+          FLD_DATA,
+          FLD_CRC,
+          FLD_CRC_DELIM,
+          FLD_ACK_SLOT,
+          FLD_ACK_DELIM,
+          FLD_EOF,
+          FLD_INTERMISSION
+      };
+      widths = '{11, 1, 1, 18, 1, 1, 1, 4, 16, 15, 1, 1, 1, 7, 3};
+      env.dut_counters.clear();
+      foreach (env.nodes[i]) env.nodes[i].counters.clear();
+      for (int i = 0; i < count; i++) begin
+        injection disturbance;
+        frame_t frame;
+        int pick;
+        int index;
+        int who;
+        int other;
+        longint mask;
+        string label;
+        env.clear_logs();
+        frame = env.generator.random_frame();
+        pick  = $urandom_range(0, fields.size() - 1);
+        case ($urandom_range(
+            0, 4
+        ))
+          0: mask = ALL_VIEWS;
+          1: mask = DUT_VIEW;
+          2: mask = 64'h2;
+          3: mask = 64'h4;
+          default: mask = 64'($urandom_range(1, 15));
+        endcase
+        index = $urandom_range(0, widths[pick] - 1);
+        label = $sformatf("random disturbance %0d at %s.%0d", i, fields[pick].name(), index);
+        disturbance = new(label, 0, fields[pick], index, 0, mask, INJ_FLIP, 1);
+        if ($urandom_range(0, 5) == 0) begin
+          disturbance.index = -1;
+          disturbance.on_stuff = 1;
+          disturbance.skip = $urandom_range(0, 2);
+        end
+        if ($urandom_range(0, 7) == 0) begin
+          disturbance.action = INJ_DOMINANT;
+          disturbance.bits   = $urandom_range(1, 20);
+        end
+        env.injections.push_back(disturbance);
+        who = $urandom_range(0, env.nodes.size());
+        if (who == 0) env.host_queue.push_back(frame);
+        else env.nodes[who-1].queue.push_back(frame);
+        other = $urandom_range(0, env.nodes.size() - 1);
+        if ($urandom_range(0, 2) == 0)
+          env.nodes[other].queue.push_back(env.generator.random_frame());
+        env.run_until_quiet(8000, label);
+        cases_run++;
+      end
+    endtask
   endclass
 
 endpackage
