@@ -51,29 +51,38 @@ module olive_bsp_crc
 
   // Assertions
 `ifndef SYNTHESIS
+  // The checks start with the first reset: before it the state is whatever power-up left
+  logic checks_on;
+  initial checks_on = 1'b0;
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      checks_on <= 1'b1;
+    end
+  end
+
   // verilog_format: off  (the formatter splits the system calls in properties over lines)
 
   // The register shifts only in a step
   a_shift_in_step : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     i_shift |-> i_step)
   else $error("CRC shift outside a step");
 
   // The register holds between steps
   a_hold_between_steps : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     !i_step |=> $stable(crc_r))
   else $error("CRC register changed between steps");
 
   // The zero flag is the register's
   a_zero_flag : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     o_zero == (crc_r == CRC_ZERO))
   else $error("CRC zero flag disagrees with the register");
 
   // Shifting in the sent CRC bit clears the feedback: the remainder walks out
   a_msb_clears_feedback : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     (i_step && i_shift && !i_sof && (i_bit == crc_r[CRC_W-1])) |=>
       (crc_r == {$past(crc_r[CRC_W-2:0]), 1'b0}))
   else $error("CRC step with the register's own bit did not shift the remainder out");

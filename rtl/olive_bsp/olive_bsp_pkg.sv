@@ -13,7 +13,10 @@ package olive_bsp_pkg;
   localparam int DLC_W = 4;
   localparam int DATA_BYTES_MAX = 8;
   localparam int BYTE_W = 8;
+  // The data field's longest length, for the benches' models; the RTL counts it in the bit counter
+  /* verilator lint_off UNUSEDPARAM */
   localparam int DATA_BITS_MAX = DATA_BYTES_MAX * BYTE_W;
+  /* verilator lint_on UNUSEDPARAM */
 
   // Bit counter: wide enough for the 64 data bits
   localparam int INDEX_W = 6;
@@ -25,13 +28,16 @@ package olive_bsp_pkg;
   localparam logic [CRC_W-1:0] CRC_POLY = 15'h4599;
   localparam logic [CRC_W-1:0] CRC_INIT = 15'h0000;
 
-  // Field lengths in bits
+  // Field lengths in bits. The one-bit fields are named for the benches' models: the protocol
+  // FSM steps through them by field code, so the RTL never reads their lengths.
+  /* verilator lint_off UNUSEDPARAM */
   localparam int SRR_RTR_BITS = 1;
   localparam int IDE_BITS = 1;
   localparam int RESERVED_BITS = 1;
   localparam int CRC_DELIM_BITS = 1;
   localparam int ACK_SLOT_BITS = 1;
   localparam int ACK_DELIM_BITS = 1;
+  /* verilator lint_on UNUSEDPARAM */
   localparam int EOF_BITS = 7;
   localparam int INTERMISSION_BITS = 3;
   localparam int SUSPEND_BITS = 8;
@@ -57,7 +63,10 @@ package olive_bsp_pkg;
     logic [DATA_BYTES_MAX-1:0][BYTE_W-1:0] data;
   } frame_t;
 
+  // Record width for the benches and an integrator's host bus; the RTL uses frame_t itself
+  /* verilator lint_off UNUSEDPARAM */
   localparam int FRAME_W = $bits(frame_t);
+  /* verilator lint_on UNUSEDPARAM */
 
   // Field codes: the field of the current frame bit (the bit counter counts within it)
   typedef enum logic [4:0] {

@@ -68,7 +68,7 @@ module olive_bsp_proto
   localparam logic [INDEX_W-1:0] DELIM_LAST = INDEX_W'(DELIM_BITS - 2);
   localparam logic [INDEX_W-1:0] INTEGRATION_LAST = INDEX_W'(INTEGRATION_BITS - 1);
   localparam logic [INDEX_W-1:0] IDLE_RUN_LAST = INDEX_W'(IDLE_RUN_BITS - 1);
-  localparam logic [INDEX_W-1:0] WAIT_LAST = INDEX_W'(DOMINANT_TOLERATED);
+  localparam logic [INDEX_W-1:0] WAIT_LAST = INDEX_W'(DOMINANT_SEQUENCE - 1);
   localparam logic [2:0] BYTE_LAST_BIT = 3'(BYTE_W - 1);
   localparam logic [DLC_W-1:0] DLC_BYTES_MAX = DLC_W'(DATA_BYTES_MAX);
   // Arbitration-lost positions of the single-bit arbitration fields
@@ -659,6 +659,11 @@ module olive_bsp_proto
   assign o_idle = (field_r == FLD_IDLE);
   assign o_integrated = (field_r != FLD_INTEGRATE) && (field_r != FLD_BUS_OFF);
   assign o_error_frame = (field_r >= FLD_ERR_FLAG) && (field_r <= FLD_OVL_DELIM);
+
+  // The first counted dominant sequence ends at the bit after the tolerated ones
+  if (DOMINANT_SEQUENCE != DOMINANT_TOLERATED + 1) begin : g_dominant_sequence_check
+    $error("DOMINANT_SEQUENCE must be DOMINANT_TOLERATED + 1");
+  end
 
   // Assertions
 `ifndef SYNTHESIS

@@ -126,41 +126,50 @@ module olive_bsp_rx_frame
 
   // Assertions
 `ifndef SYNTHESIS
+  // The checks start with the first reset: before it the state is whatever power-up left
+  logic checks_on;
+  initial checks_on = 1'b0;
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      checks_on <= 1'b1;
+    end
+  end
+
   // verilog_format: off  (the formatter splits the system calls in properties over lines)
 
   // The output stays valid until the host takes it
   a_valid_held : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     (o_rx_valid && !i_rx_ready) |=> o_rx_valid)
   else $error("received record withdrawn before the host took it");
 
   // The output record is stable while valid and not taken
   a_record_stable : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     (o_rx_valid && !i_rx_ready) |=> $stable(o_rx_frame))
   else $error("received record changed while valid and not taken");
 
   // The output becomes valid only by a delivery
   a_valid_by_delivery : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     (!o_rx_valid || i_rx_ready) ##1 o_rx_valid |-> $past(deliver))
   else $error("received record valid without a delivery");
 
   // An overrun is a delivery that found the output full, one clock after it
   a_overrun_is_drop : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     1'b1 |=> (o_rx_overrun == $past(deliver && o_rx_valid && !i_rx_ready)))
   else $error("overrun without a dropped delivery");
 
   // The assembly record moves only in a step
   a_assembly_in_step : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     !i_step |=> $stable(assembly_r))
   else $error("assembly record changed between steps");
 
   // A stored bit is always in a field of the record, at an index inside it
   a_store_in_record : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     (i_step && i_store) |->
       (((i_field == FLD_ID_A) && (i_index < INDEX_W'(BASE_ID_W))) ||
        (i_field == FLD_SRR_RTR) || (i_field == FLD_IDE) ||

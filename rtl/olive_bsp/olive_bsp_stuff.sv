@@ -117,41 +117,50 @@ module olive_bsp_stuff
 
   // Assertions
 `ifndef SYNTHESIS
+  // The checks start with the first reset: before it the state is whatever power-up left
+  logic checks_on;
+  initial checks_on = 1'b0;
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      checks_on <= 1'b1;
+    end
+  end
+
   // verilog_format: off  (the formatter splits the system calls in properties over lines)
 
   // The run never passes five equal bits
   a_run_bounded : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     run_r <= RUN_FULL)
   else $error("stuff run length %0d above %0d", run_r, STUFF_WIDTH);
 
   // A running monitor has seen at least one bit
   a_run_started : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     on_r |-> (run_r != RUN_ZERO))
   else $error("stuff monitor on with an empty run");
 
   // After the last CRC bit the monitor stays on only for a due stuff bit
   a_tail_only_stuff : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     (on_r && tail_r) |-> stuff_bit)
   else $error("stuff monitor on after the CRC sequence without a due stuff bit");
 
   // A stuff error is a stuff bit in a step
   a_error_on_stuff_bit : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     o_stuff_error |-> (i_step && o_stuff_bit))
   else $error("stuff error outside a stuff bit");
 
   // The state moves only in a step
   a_state_in_step : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     !i_step |=> ($stable(on_r) && $stable(tail_r) && $stable(run_r) && $stable(prev_r)))
   else $error("stuff monitor changed between steps");
 
   // SOF and the last CRC bit never come together
   a_sof_not_last : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     i_step |-> !(i_sof && i_last))
   else $error("SOF and the last CRC bit in one step");
 

@@ -211,6 +211,15 @@ module olive_bsp_tx_frame
 
   // Assertions
 `ifndef SYNTHESIS
+  // The checks start with the first reset: before it the state is whatever power-up left
+  logic checks_on;
+  initial checks_on = 1'b0;
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      checks_on <= 1'b1;
+    end
+  end
+
   localparam int OUTSTANDING_W = 2;
   localparam logic [OUTSTANDING_W-1:0] QUEUE_DEPTH = OUTSTANDING_W'(2);
 
@@ -230,65 +239,65 @@ module olive_bsp_tx_frame
 
   // Ready is low exactly while the holding register is full
   a_ready_is_empty : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     o_tx_ready == !hold_valid_r)
   else $error("transmit ready disagrees with the holding register");
 
   // A status only for a held request, at most two held
   a_status_for_request : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     o_tx_status_valid |-> (chk_outstanding_r != '0))
   else $error("transmit status without a held request");
 
   a_queue_depth : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     chk_outstanding_r <= QUEUE_DEPTH)
   else $error("more than two transmit requests held");
 
   // Every request held is in one of the two registers
   a_held_in_registers : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     (chk_outstanding_r - OUTSTANDING_W'(o_tx_status_valid)) ==
       (OUTSTANDING_W'(hold_valid_r) + OUTSTANDING_W'(act_valid_r)))
   else $error("transmit requests held disagree with the registers");
 
   // The records stay as accepted while held: a frame is never changed under the serializer
   a_hold_stable : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     (hold_valid_r && !move) |=> $stable(hold_frame_r))
   else $error("holding record changed while held");
 
   a_active_stable : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     (act_valid_r && !finish) |=> $stable(act_frame_r))
   else $error("active record changed while held");
 
   // An attempt starts only for a pending request and ends only while it is on the bus
   a_start_pending : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     i_start |-> o_pending)
   else $error("attempt started without a pending request");
 
   a_end_on_bus : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     (i_done || i_lost || i_error) |-> (act_valid_r && on_bus_r))
   else $error("attempt ended while no request was on the bus");
 
   // At most one attempt strobe at a time
   a_one_attempt_strobe : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     $onehot0({i_start, i_done, i_lost, i_error}))
   else $error("two attempt strobes in one clock");
 
   // A request on the bus is in the active register
   a_on_bus_active : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     on_bus_r |-> act_valid_r)
   else $error("on the bus without an active request");
 
   // A marked request off the bus never stays: it finishes in the clock it is seen
   a_marked_finishes : assert property (
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !checks_on)
     (act_valid_r && act_abort_r && !on_bus_r) |-> finish)
   else $error("aborted request left in the active register");
 
