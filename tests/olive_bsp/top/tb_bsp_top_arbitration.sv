@@ -35,17 +35,19 @@ module tb_bsp_top_arbitration;
     env = new("tb_bsp_top_arbitration", pins, 1);
     run = new(env);
     begin
+      int rounds;
       int wrong_winner;
       int lost_or_dup;
       int out_of_order;
+      rounds = 120;
       wrong_winner = 0;
-      lost_or_dup  = 0;
+      lost_or_dup = 0;
       out_of_order = 0;
       run.add_nodes(3);
       run.start(1);
-      run.arbitration_rounds(40, wrong_winner, lost_or_dup, out_of_order);
-      env.figure("contests_not_won_by_lowest", $sformatf("%0d", wrong_winner), "0",
-                 "(40 rounds of 4 to 7 frames, 4 senders)");
+      run.arbitration_rounds(rounds, wrong_winner, lost_or_dup, out_of_order);
+      env.figure("contests_not_won_by_lowest", $sformatf("%0d", wrong_winner), "0", $sformatf(
+                 "(%0d rounds of 4 to 7 frames, 4 senders)", rounds));
       env.figure("frames_lost_or_duplicated", $sformatf("%0d", lost_or_dup), "0", "");
       env.figure("frames_out_of_priority_order", $sformatf("%0d", out_of_order), "0", "");
     end

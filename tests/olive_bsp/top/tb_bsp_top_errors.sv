@@ -48,7 +48,7 @@ module tb_bsp_top_errors;
       run.error_sweep(sweep_cases);
       run.flag_scenarios(flag_cases, longest);
       run.passive_ack(flag_cases);
-      run.random_errors(200, sweep_cases);
+      run.random_errors(600, sweep_cases);
       env.figure(
           "error_detections_not_at_model_bit", $sformatf("%0d", env.mismatch_err), "0", $sformatf(
           "(%0d field disturbances, %0d in flags and overload frames)", sweep_cases, flag_cases));

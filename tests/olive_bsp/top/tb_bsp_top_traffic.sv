@@ -46,12 +46,12 @@ module tb_bsp_top_traffic;
       run.worked_examples();
       run.add_nodes(3);
       run.start(1);
-      run.random_traffic(128);
+      run.random_traffic(256);
       run.back_to_back(6, gaps, gap_errors, delivered, expected);
       run.reset_in_operation(env.cases);
       // 500 kbit/s: 80 clocks a bit, sample point in clock 65 (81.25 %)
       env.source.configure_fixed(80, 65);
-      run.random_traffic(16);
+      run.random_traffic(32);
       run.back_to_back(6, gaps, gap_errors, delivered, expected);
       env.figure("back_to_back_gaps_not_3", $sformatf("%0d", gap_errors), "0", $sformatf(
                  "(%0d gaps measured, random and 500 kbit/s bit lengths)", gaps));
