@@ -278,7 +278,7 @@ package olive_bsp_tb_env_pkg;
       flag_errors = 0;
       eof_pending = 0;
       gap_measure = 0;
-      expected_gap = INTERMISSION_BITS;
+      expected_gap = CAN_INTERMISSION_BITS;
       bus_off_seen = 0;
       gap_errors = 0;
       errors = 0;
@@ -293,6 +293,26 @@ package olive_bsp_tb_env_pkg;
       details_printed = 0;
       max_details = 40;
       previous_was_step = 0;
+      drive_reset_values();
+    endfunction
+
+    // Reset low and quiet inputs from time 0, before the first rising edge
+    function void drive_reset_values();
+      vif.rst_n = 0;
+      vif.sample_point = 0;
+      vif.sampled_bit = RECESSIVE;
+      vif.bit_error = 0;
+      vif.tx_point = 0;
+      vif.listen_only = 0;
+      vif.loopback = 0;
+      vif.self_rx = 0;
+      vif.single_shot = 0;
+      vif.error_passive = 0;
+      vif.bus_off = 0;
+      vif.tx_valid = 0;
+      vif.tx_frame = '0;
+      vif.tx_abort = 0;
+      vif.rx_ready = 0;
     endfunction
 
     function can_node add_node(input string name);

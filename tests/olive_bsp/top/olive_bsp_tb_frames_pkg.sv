@@ -7,6 +7,20 @@ package olive_bsp_tb_frames_pkg;
 
   typedef bit bit_queue_t[$];
 
+  // Protocol constants of ISO 11898-1 (classical frames), typed in for the bench so that its
+  // models do not share them with the design's package
+  localparam logic [14:0] CAN_CRC_POLY = 15'h4599;
+  localparam logic [14:0] CAN_CRC_INIT = 15'h0000;
+  localparam int CAN_STUFF_WIDTH = 5;
+  localparam int CAN_EOF_BITS = 7;
+  localparam int CAN_INTERMISSION_BITS = 3;
+  localparam int CAN_SUSPEND_BITS = 8;
+  localparam int CAN_FLAG_BITS = 6;
+  localparam int CAN_DELIM_BITS = 8;
+  localparam int CAN_INTEGRATION_BITS = 11;
+  localparam int CAN_IDLE_RUN_BITS = 11;
+  localparam int CAN_DOMINANT_SEQUENCE = 8;
+
   // Number of data bytes on the bus: none for a remote frame, else min(DLC, 8)
   function automatic int data_bytes(input frame_t frame);
     if (frame.rtr) return 0;
@@ -58,11 +72,11 @@ package olive_bsp_tb_frames_pkg;
   function automatic logic [CRC_W-1:0] crc15(input bit_queue_t bits);
     logic [CRC_W-1:0] crc;
     bit feedback;
-    crc = CRC_INIT;
+    crc = CAN_CRC_INIT;
     foreach (bits[i]) begin
       feedback = bits[i] ^ crc[CRC_W-1];
       crc = {crc[CRC_W-2:0], 1'b0};
-      if (feedback) crc = crc ^ CRC_POLY;
+      if (feedback) crc = crc ^ CAN_CRC_POLY;
     end
     return crc;
   endfunction
@@ -89,7 +103,7 @@ package olive_bsp_tb_frames_pkg;
       stuffed.push_back(bits[i]);
       run  = (i > 0 && bits[i] == last) ? run + 1 : 1;
       last = bits[i];
-      if (run == STUFF_WIDTH) begin
+      if (run == CAN_STUFF_WIDTH) begin
         stuffed.push_back(!last);
         last = !last;
         run  = 1;

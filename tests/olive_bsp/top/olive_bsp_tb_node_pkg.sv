@@ -122,7 +122,7 @@ package olive_bsp_tb_node_pkg;
       stuff_run = 0;
       stuff_previous = RECESSIVE;
       current_is_stuff = 0;
-      crc = CRC_INIT;
+      crc = CAN_CRC_INIT;
       assembly = '0;
       flag_active = 0;
       flag_last = RECESSIVE;
@@ -212,7 +212,7 @@ package olive_bsp_tb_node_pkg;
     function void begin_frame(input bit sampled);
       result.frame_sof = 1;
       assembly = '0;
-      crc = CRC_INIT;
+      crc = CAN_CRC_INIT;
       shift_crc(sampled);
       stuff_on = 1;
       stuff_tail = 0;
@@ -242,7 +242,7 @@ package olive_bsp_tb_node_pkg;
       bit feedback;
       feedback = sampled ^ crc[CRC_W-1];
       crc = {crc[CRC_W-2:0], 1'b0};
-      if (feedback) crc = crc ^ CRC_POLY;
+      if (feedback) crc = crc ^ CAN_CRC_POLY;
     endfunction
 
     function automatic int data_bits_of_assembly();
@@ -317,7 +317,7 @@ package olive_bsp_tb_node_pkg;
           index = 0;
         end
         FLD_EOF:
-        if (index < EOF_BITS - 1) index++;
+        if (index < CAN_EOF_BITS - 1) index++;
         else begin
           field = FLD_INTERMISSION;
           index = 0;
@@ -343,7 +343,7 @@ package olive_bsp_tb_node_pkg;
       bit driven;
       sent   = tx_bit;
       driven = tx_enable;
-      if (field == FLD_EOF && index == EOF_BITS - 1) result.eof = 1;
+      if (field == FLD_EOF && index == CAN_EOF_BITS - 1) result.eof = 1;
       if (current_is_stuff) begin
         if (sending && sent != !stuff_previous) model_faults++;
         if (sending && driven && sent != sampled) begin
@@ -379,7 +379,7 @@ package olive_bsp_tb_node_pkg;
       end else if (field == FLD_ACK_SLOT && driven && sent == DOMINANT) begin
         if (sampled == RECESSIVE) kind = ERR_BIT;
       end else if ((field == FLD_CRC_DELIM || field == FLD_ACK_DELIM ||
-                    (field == FLD_EOF && index < EOF_BITS - 1)) && sampled == DOMINANT) begin
+                    (field == FLD_EOF && index < CAN_EOF_BITS - 1)) && sampled == DOMINANT) begin
         kind = ERR_FORM;
       end
       if (field == FLD_ACK_DELIM && crc_error_pending) kind = ERR_CRC;
@@ -405,16 +405,16 @@ package olive_bsp_tb_node_pkg;
         stuff_previous = sampled;
         if (field == FLD_CRC && index == CRC_W - 1) begin
           stuff_tail = 1;
-          if (stuff_run != STUFF_WIDTH) stuff_on = 0;
+          if (stuff_run != CAN_STUFF_WIDTH) stuff_on = 0;
         end
-        current_is_stuff = stuff_on && stuff_run == STUFF_WIDTH;
+        current_is_stuff = stuff_on && stuff_run == CAN_STUFF_WIDTH;
       end
       if (sending) tx_pointer++;
-      if (field == FLD_EOF && index == EOF_BITS - 2 && !tx_role) begin
+      if (field == FLD_EOF && index == CAN_EOF_BITS - 2 && !tx_role) begin
         result.deliver   = 1;
         result.delivered = assembly;
       end
-      if (field == FLD_EOF && index == EOF_BITS - 1) begin
+      if (field == FLD_EOF && index == CAN_EOF_BITS - 1) begin
         if (sending) begin
           result.done = 1;
           sending = 0;
@@ -442,7 +442,7 @@ package olive_bsp_tb_node_pkg;
           return;
         end
         index++;
-        if (index == FLAG_BITS) enter_wait(overload);
+        if (index == CAN_FLAG_BITS) enter_wait(overload);
         return;
       end
       if (ack_deferred && sampled == DOMINANT) begin
@@ -453,7 +453,7 @@ package olive_bsp_tb_node_pkg;
       else flag_run++;
       flag_last = sampled;
       index = flag_run;
-      if (flag_run == FLAG_BITS) begin
+      if (flag_run == CAN_FLAG_BITS) begin
         ack_deferred = 0;
         enter_wait(overload);
       end
@@ -474,20 +474,20 @@ package olive_bsp_tb_node_pkg;
         return;
       end
       wait_dominant++;
-      index = wait_dominant % DOMINANT_SEQUENCE;
+      index = wait_dominant % CAN_DOMINANT_SEQUENCE;
       if (first_after_flag && !tx_role) issue(FC_RX_ERROR_8, modes);
       first_after_flag = 0;
-      if (wait_dominant % DOMINANT_SEQUENCE == 0)
+      if (wait_dominant % CAN_DOMINANT_SEQUENCE == 0)
         issue(tx_role ? FC_TX_ERROR : FC_RX_ERROR_8, modes);
     endfunction
 
     function void delimiter_step(input bit sampled, input node_modes_t modes);
       if (sampled == DOMINANT) begin
-        if (index < DELIM_BITS - 2) detect(ERR_FORM, modes, 0);
+        if (index < CAN_DELIM_BITS - 2) detect(ERR_FORM, modes, 0);
         else start_overload(modes);
         return;
       end
-      if (index < DELIM_BITS - 2) index++;
+      if (index < CAN_DELIM_BITS - 2) index++;
       else begin
         field = FLD_INTERMISSION;
         index = 0;
@@ -534,7 +534,7 @@ package olive_bsp_tb_node_pkg;
             index = 0;
           end else if (sampled == RECESSIVE) begin
             index++;
-            if (index == IDLE_RUN_BITS) begin
+            if (index == CAN_IDLE_RUN_BITS) begin
               issue(FC_IDLE_11, modes);
               index = 0;
             end
@@ -544,7 +544,7 @@ package olive_bsp_tb_node_pkg;
           FLD_INTEGRATE:
           if (sampled == RECESSIVE) begin
             index++;
-            if (index == INTEGRATION_BITS) begin
+            if (index == CAN_INTEGRATION_BITS) begin
               field = FLD_IDLE;
               index = 0;
               try_start(pending, active, modes);
@@ -557,9 +557,9 @@ package olive_bsp_tb_node_pkg;
           else try_start(pending, active, modes);
           FLD_INTERMISSION:
           if (sampled == DOMINANT) begin
-            if (index < INTERMISSION_BITS - 1) start_overload(modes);
+            if (index < CAN_INTERMISSION_BITS - 1) start_overload(modes);
             else sof_sampled(!(tx_role && modes.error_passive), pending, active, modes);
-          end else if (index < INTERMISSION_BITS - 1) begin
+          end else if (index < CAN_INTERMISSION_BITS - 1) begin
             index++;
           end else if (tx_role && modes.error_passive) begin
             field = FLD_SUSPEND;
@@ -572,7 +572,7 @@ package olive_bsp_tb_node_pkg;
           FLD_SUSPEND:
           if (sampled == DOMINANT) begin
             sof_sampled(0, pending, active, modes);
-          end else if (index < SUSPEND_BITS - 1) begin
+          end else if (index < CAN_SUSPEND_BITS - 1) begin
             index++;
           end else begin
             field = FLD_IDLE;

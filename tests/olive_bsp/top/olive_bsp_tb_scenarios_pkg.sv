@@ -17,8 +17,36 @@ package olive_bsp_tb_scenarios_pkg;
       frame_budget = 64;
     endfunction
 
+    // The design package's constants and codes against ISO 11898-1 and the specification's
+    // tables
+    function void package_constants();
+      env.check(CRC_POLY == CAN_CRC_POLY && CRC_INIT == CAN_CRC_INIT, "package: CRC-15");
+      env.check(
+          STUFF_WIDTH == CAN_STUFF_WIDTH && EOF_BITS == CAN_EOF_BITS &&
+                INTERMISSION_BITS == CAN_INTERMISSION_BITS && SUSPEND_BITS == CAN_SUSPEND_BITS,
+          "package: stuff width, EOF, intermission, suspend");
+      env.check(
+          FLAG_BITS == CAN_FLAG_BITS && DELIM_BITS == CAN_DELIM_BITS &&
+                INTEGRATION_BITS == CAN_INTEGRATION_BITS && IDLE_RUN_BITS == CAN_IDLE_RUN_BITS &&
+                DOMINANT_SEQUENCE == CAN_DOMINANT_SEQUENCE && DOMINANT_TOLERATED == 7,
+          "package: flags, delimiters, integration, bus-off sequences");
+      env.check(
+          FLD_INTEGRATE == 0 && FLD_IDLE == 1 && FLD_SOF == 2 && FLD_ID_A == 3 &&
+                FLD_SRR_RTR == 4 && FLD_IDE == 5 && FLD_ID_B == 6 && FLD_RTR == 7 && FLD_R1 == 8 &&
+                FLD_R0 == 9 && FLD_DLC == 10 && FLD_DATA == 11 && FLD_CRC == 12 &&
+                FLD_CRC_DELIM == 13 && FLD_ACK_SLOT == 14 && FLD_ACK_DELIM == 15 &&
+                FLD_EOF == 16 && FLD_INTERMISSION == 17 && FLD_SUSPEND == 18 &&
+                FLD_ERR_FLAG == 19 && FLD_ERR_WAIT == 20 && FLD_ERR_DELIM == 21 &&
+                FLD_OVL_FLAG == 22 && FLD_OVL_WAIT == 23 && FLD_OVL_DELIM == 24 &&
+                FLD_BUS_OFF == 25,
+          "package: field codes of the specification");
+      env.check($bits(frame_t) == 99 && CRC_W == 15 && RECESSIVE == 1'b1 && DOMINANT == 1'b0,
+                "package: 99-bit frame record, 1 = recessive");
+    endfunction
+
     // The specification's worked examples: bus bits and CRC of the frame helpers
     function void worked_examples();
+      package_constants();
       frame_t frame;
       bit_queue_t stuffed;
       string text;
@@ -501,7 +529,7 @@ package olive_bsp_tb_scenarios_pkg;
       for (int role = 0; role < 2; role++) begin
         for (int passive = 0; passive < 2; passive++) begin
           env.dut_force_passive = passive[0];
-          for (int k = 0; k < FLAG_BITS; k++) begin
+          for (int k = 0; k < CAN_FLAG_BITS; k++) begin
             frame = env.generator.make(role[0], 0, 4);
             label = $sformatf(
                 "%s %s flag bit %0d overwritten",
@@ -531,7 +559,7 @@ package olive_bsp_tb_scenarios_pkg;
             env.check(second.fired, {label, ": dominant bits applied"});
             cases_run++;
           end
-          for (int k = 0; k < DELIM_BITS - 1; k++) begin
+          for (int k = 0; k < CAN_DELIM_BITS - 1; k++) begin
             frame = env.generator.make(role[0], 0, 1);
             label = $sformatf(
                 "%s %s flag, error delimiter bit %0d dominant",
@@ -557,7 +585,7 @@ package olive_bsp_tb_scenarios_pkg;
           disturb(label, role == 0, frame, first, 3000);
           cases_run++;
         end
-        for (int k = 0; k < FLAG_BITS; k++) begin
+        for (int k = 0; k < CAN_FLAG_BITS; k++) begin
           frame = env.generator.make(role[0], 0, 2);
           label =
               $sformatf("%s: overload flag bit %0d overwritten", role ? "receive" : "transmit", k);
@@ -580,7 +608,7 @@ package olive_bsp_tb_scenarios_pkg;
           disturb(label, role == 0, frame, first, 4000, second);
           cases_run++;
         end
-        for (int k = 0; k < DELIM_BITS - 1; k++) begin
+        for (int k = 0; k < CAN_DELIM_BITS - 1; k++) begin
           frame = env.generator.make(role[0], 0, 2);
           label = $sformatf("%s: overload delimiter bit %0d dominant",
                             role ? "receive" : "transmit", k + 2);
@@ -696,7 +724,7 @@ package olive_bsp_tb_scenarios_pkg;
       env.eof_pending = 0;
       env.gaps.delete();
       env.gap_errors = 0;
-      env.expected_gap = INTERMISSION_BITS + SUSPEND_BITS;
+      env.expected_gap = CAN_INTERMISSION_BITS + CAN_SUSPEND_BITS;
       first = env.generator.make(0, 0, 1);
       second = env.generator.make(0, 0, 1);
       first.id[28:18] = 11'h100;
@@ -708,7 +736,7 @@ package olive_bsp_tb_scenarios_pkg;
       env.check(env.gaps.size() == 1 && env.gap_errors == 0,
                 "suspend: eleven recessive bits between the frames");
       env.gap_measure  = 0;
-      env.expected_gap = INTERMISSION_BITS;
+      env.expected_gap = CAN_INTERMISSION_BITS;
       cases_run++;
       env.clear_logs();
       other = env.generator.make(1, 0, 2);
@@ -966,7 +994,7 @@ package olive_bsp_tb_scenarios_pkg;
       end else if (view == 1) begin
         // The block alone as receiver
         if (field inside {FLD_CRC_DELIM, FLD_ACK_DELIM} ||
-            (field == FLD_EOF && index < EOF_BITS - 1))
+            (field == FLD_EOF && index < CAN_EOF_BITS - 1))
           expect_at(label, ERR_FORM, 0, field, index, FC_RX_ERROR);
         if (field == FLD_DATA || field == FLD_CRC) begin
           // A flip that hides or fakes a stuff condition shifts the fields by a bit: then a
@@ -980,7 +1008,7 @@ package olive_bsp_tb_scenarios_pkg;
             env.check(env.first_error.err_field == FLD_ACK_DELIM, {
                       label, ": CRC error at ACK delimiter"});
         end
-        if (field == FLD_EOF && index == EOF_BITS - 1) begin
+        if (field == FLD_EOF && index == CAN_EOF_BITS - 1) begin
           env.check(env.dut_errors_seen == 0, {label, ": last EOF bit is an overload condition"});
           env.check(env.dut_received.size() == 1, {label, ": frame delivered before it"});
         end
