@@ -46,10 +46,10 @@ package olive_bsp_tb_scenarios_pkg;
 
     // The specification's worked examples: bus bits and CRC of the frame helpers
     function void worked_examples();
-      package_constants();
       frame_t frame;
       bit_queue_t stuffed;
       string text;
+      package_constants();
       frame = '0;
       frame.id[28:18] = 11'h123;
       frame.dlc = 2;
