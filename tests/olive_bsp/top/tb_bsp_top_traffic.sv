@@ -46,7 +46,11 @@ module tb_bsp_top_traffic;
       run.worked_examples();
       run.add_nodes(3);
       run.start(1);
+      // The host takes each record after a random number of clocks
+      env.rx_policy = RX_RANDOM;
+      env.rx_ready_percent = 20;
       run.random_traffic(256);
+      env.rx_policy = RX_ALWAYS;
       run.back_to_back(6, gaps, gap_errors, delivered, expected);
       run.reset_in_operation(env.cases);
       // 500 kbit/s: 80 clocks a bit, sample point in clock 65 (81.25 %)
