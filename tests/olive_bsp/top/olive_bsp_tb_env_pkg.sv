@@ -135,6 +135,7 @@ package olive_bsp_tb_env_pkg;
     endfunction
   endclass
 
+  localparam realtime CLOCK_PERIOD = 25ns;
   localparam longint ALL_VIEWS = 64'hFFFF_FFFF_FFFF_FFFF;
   localparam longint DUT_VIEW = 64'h1;
 
@@ -203,7 +204,12 @@ package olive_bsp_tb_env_pkg;
     longint clock_count;
     longint bit_count;
     bit bus_trace[$];
-    event bit_event;
+    int quiet_bits;
+    bit step_passive;
+    bit step_listen_only;
+    bit step_bus_off;
+    int flag_checks;
+    int flag_errors;
 
     // Measurements and logs
     completion_t completions[$];
@@ -267,9 +273,12 @@ package olive_bsp_tb_env_pkg;
       stuck_dominant = 0;
       clock_count = 0;
       bit_count = 0;
+      quiet_bits = 0;
+      flag_checks = 0;
+      flag_errors = 0;
       eof_pending = 0;
       gap_measure = 0;
-      expected_gap = INTERMISSION_BITS;
+      expected_gap = CAN_INTERMISSION_BITS;
       bus_off_seen = 0;
       gap_errors = 0;
       errors = 0;
@@ -284,6 +293,26 @@ package olive_bsp_tb_env_pkg;
       details_printed = 0;
       max_details = 40;
       previous_was_step = 0;
+      drive_reset_values();
+    endfunction
+
+    // Reset low and quiet inputs from time 0, before the first rising edge
+    function void drive_reset_values();
+      vif.rst_n = 0;
+      vif.sample_point = 0;
+      vif.sampled_bit = RECESSIVE;
+      vif.bit_error = 0;
+      vif.tx_point = 0;
+      vif.listen_only = 0;
+      vif.loopback = 0;
+      vif.self_rx = 0;
+      vif.single_shot = 0;
+      vif.error_passive = 0;
+      vif.bus_off = 0;
+      vif.tx_valid = 0;
+      vif.tx_frame = '0;
+      vif.tx_abort = 0;
+      vif.rx_ready = 0;
     endfunction
 
     function can_node add_node(input string name);
@@ -500,7 +529,7 @@ package olive_bsp_tb_env_pkg;
       void'(observer.step(raw_bit));
       bus_trace.push_back(raw_bit);
       bit_count++;
-      ->bit_event;
+      quiet_bits = (everyone_idle() && bus_quiet()) ? quiet_bits + 1 : 0;
     endfunction
 
     // Host side, from the pins of this clock
@@ -536,6 +565,22 @@ package olive_bsp_tb_env_pkg;
       if (pins.rx_overrun) overruns++;
       if (pins.arb_lost_valid) arb_losses++;
       if (pins.err_valid) begin
+        // The flag starts in the bit after the detection: the bit loaded in that step
+        if (!step_bus_off) begin
+          bit active;
+          active = !step_passive && !step_listen_only;
+          flag_checks++;
+          if (pins.tx_enable != active || pins.tx_bit != !active) begin
+            flag_errors++;
+            fail($sformatf(
+                 "%s error: next bit %b enable %b, the first bit of a%s flag expected",
+                 pins.err_kind.name(),
+                 pins.tx_bit,
+                 pins.tx_enable,
+                 active ? "n active" : " passive"
+                 ));
+          end
+        end
         if (dut_errors_seen == 0) first_error = pins;
         dut_errors_seen++;
       end
@@ -598,6 +643,11 @@ package olive_bsp_tb_env_pkg;
         in.error_passive = modes.error_passive;
         in.bus_off = modes.bus_off;
         if (modes.bus_off) bus_off_seen = 1;
+        if (sample_point) begin
+          step_passive = modes.error_passive;
+          step_listen_only = modes.listen_only;
+          step_bus_off = modes.bus_off;
+        end
       end
       in.single_shot = dut_single_shot;
       host_inputs(pins, in);
@@ -616,21 +666,22 @@ package olive_bsp_tb_env_pkg;
         previous_was_step = 1;
       end
       if (reference.out.fc_valid) dut_counters.apply(reference.out.fc_kind);
-      vif.rst_n <= in.rst_n;
-      vif.sample_point <= in.sample_point;
-      vif.sampled_bit <= in.sampled_bit;
-      vif.bit_error <= in.bit_error;
-      vif.tx_point <= in.tx_point;
-      vif.listen_only <= in.listen_only;
-      vif.loopback <= in.loopback;
-      vif.self_rx <= in.self_rx;
-      vif.single_shot <= in.single_shot;
-      vif.error_passive <= in.error_passive;
-      vif.bus_off <= in.bus_off;
-      vif.tx_valid <= in.tx_valid;
-      vif.tx_frame <= in.tx_frame;
-      vif.tx_abort <= in.tx_abort;
-      vif.rx_ready <= in.rx_ready;
+      // Written at the falling edge, so blocking writes reach the block before its rising edge
+      vif.rst_n = in.rst_n;
+      vif.sample_point = in.sample_point;
+      vif.sampled_bit = in.sampled_bit;
+      vif.bit_error = in.bit_error;
+      vif.tx_point = in.tx_point;
+      vif.listen_only = in.listen_only;
+      vif.loopback = in.loopback;
+      vif.self_rx = in.self_rx;
+      vif.single_shot = in.single_shot;
+      vif.error_passive = in.error_passive;
+      vif.bus_off = in.bus_off;
+      vif.tx_valid = in.tx_valid;
+      vif.tx_frame = in.tx_frame;
+      vif.tx_abort = in.tx_abort;
+      vif.rx_ready = in.rx_ready;
       clock_count++;
       if (reference.engine.model_faults + reference.model_faults > 0) begin
         fail("reference model broke one of its own rules");
@@ -639,13 +690,22 @@ package olive_bsp_tb_env_pkg;
       end
     endfunction
 
+    // Scenarios poll at a fraction of the shortest bit; the clocks themselves run in the
+    // bench's clock process, which keeps the coroutine overhead of the waits low
     task automatic run_clocks(input int count);
-      repeat (count) @(negedge vif.i_clk);
+      #(CLOCK_PERIOD * count);
     endtask
 
-    // Scenarios wait bit by bit; the clocks themselves run in the bench's clock process
+    task automatic poll();
+      int clocks;
+      clocks = source.min_bit_clocks() / 2;
+      #(CLOCK_PERIOD * ((clocks > 0) ? clocks : 1));
+    endtask
+
     task automatic run_bits(input int count);
-      repeat (count) @(bit_event);
+      longint target;
+      target = bit_count + count;
+      while (bit_count < target) poll();
     endtask
 
     task automatic reset_dut(input int clocks);
@@ -671,12 +731,10 @@ package olive_bsp_tb_env_pkg;
     // Runs until every queue is empty and the bus has been idle for a while; a time-out fails
     task automatic run_until_quiet(input int max_bits, input string what);
       longint start;
-      int quiet;
       start = bit_count;
-      quiet = 0;
-      while (quiet < 12) begin
-        run_bits(1);
-        quiet = (everyone_idle() && bus_quiet()) ? quiet + 1 : 0;
+      quiet_bits = 0;
+      while (quiet_bits < 12) begin
+        poll();
         if (bit_count - start > max_bits) begin
           fail($sformatf("%s: not finished after %0d bits", what, max_bits));
           return;
@@ -709,12 +767,25 @@ package olive_bsp_tb_env_pkg;
       $display("FIGURE %s %s=%s target=%s %s", tb_name, name, value, target, note);
     endfunction
 
+    // Mode inputs change only while the block is idle (or not integrated)
+    task automatic wait_idle();
+      longint start;
+      start = bit_count;
+      while (!(reference.engine.field inside {FLD_IDLE, FLD_INTEGRATE, FLD_BUS_OFF})) begin
+        poll();
+        if (bit_count - start > 5000) begin
+          fail("block not idle within 5000 bits");
+          return;
+        end
+      end
+    endtask
+
     // Runs until the block's model is at a position with its request on the bus
     task automatic run_until_on_bus(input field_e field, input int max_bits);
       longint start;
       start = bit_count;
       while (!(reference.on_bus && reference.engine.field == field)) begin
-        run_bits(1);
+        poll();
         if (bit_count - start > max_bits) begin
           fail($sformatf("request not on the bus at %s within %0d bits", field.name(), max_bits));
           return;

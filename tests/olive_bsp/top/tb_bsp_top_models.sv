@@ -65,11 +65,13 @@ module tb_bsp_top_models;
       run.error_sweep(disturbances);
       run.flag_scenarios(disturbances, longest);
       run.passive_ack(disturbances);
+      run.random_errors(200, disturbances);
       env.check(longest <= 12, $sformatf("models: longest superposed flag %0d bits", longest));
       run.suspend(env.cases);
       run.bus_off(env.cases, idle_events);
       run.modes(env.cases);
       run.overrun(env.cases);
+      run.stuck_dominant(env.cases);
       run.abort_and_single_shot(env.cases);
       run.reset_in_operation(env.cases);
     end
