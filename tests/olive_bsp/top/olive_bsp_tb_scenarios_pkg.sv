@@ -1155,6 +1155,31 @@ package olive_bsp_tb_scenarios_pkg;
         cases_run++;
       end
     endtask
+
+    // Aborts at random clocks while the block queues, sends, loses and retries frames among
+    // contending nodes, with single-shot on or off; statuses stay one per request, in order
+    task automatic random_aborts(input int rounds, ref int cases_run);
+      for (int r = 0; r < rounds; r++) begin
+        int requests;
+        env.clear_logs();
+        env.dut_single_shot = $urandom_range(0, 3) == 0;
+        requests = $urandom_range(1, 4);
+        for (int i = 0; i < requests; i++) env.host_queue.push_back(env.generator.random_frame());
+        for (int i = 0; i < 3; i++)
+        if ($urandom_range(0, 1)) env.nodes[i].queue.push_back(env.generator.random_frame());
+        repeat ($urandom_range(
+            1, 3
+        )) begin
+          env.run_clocks($urandom_range(1, 3000));
+          env.abort_request = 1;
+        end
+        env.run_until_quiet(4000, "random aborts");
+        env.check(env.statuses_seen == requests, $sformatf(
+                  "random aborts: %0d statuses for %0d requests", env.statuses_seen, requests));
+        cases_run++;
+      end
+      env.dut_single_shot = 0;
+    endtask
   endclass
 
 endpackage

@@ -73,6 +73,7 @@ module tb_bsp_top_models;
       run.overrun(env.cases);
       run.stuck_dominant(env.cases);
       run.abort_and_single_shot(env.cases);
+      run.random_aborts(60, env.cases);
       run.reset_in_operation(env.cases);
     end
     env.report();

@@ -45,6 +45,7 @@ module tb_bsp_top_modes;
       run.overrun(env.cases);
       run.stuck_dominant(env.cases);
       run.abort_and_single_shot(env.cases);
+      run.random_aborts(60, env.cases);
       run.reset_in_operation(env.cases);
       $display("INFO tb_bsp_top_modes: %0d bus-off 11-bit events", idle_events);
     end

@@ -53,12 +53,17 @@ module tb_bsp_top_traffic;
       env.rx_policy = RX_ALWAYS;
       run.back_to_back(6, gaps, gap_errors, delivered, expected);
       run.reset_in_operation(env.cases);
+      // The shortest bits the bit contract allows: three to six clocks, the transmit point often
+      // in the clock right after the sample point
+      env.source.configure_random(3, 6, 50);
+      run.random_traffic(64);
+      run.back_to_back(6, gaps, gap_errors, delivered, expected);
       // 500 kbit/s: 80 clocks a bit, sample point in clock 65 (81.25 %)
       env.source.configure_fixed(80, 65);
       run.random_traffic(32);
       run.back_to_back(6, gaps, gap_errors, delivered, expected);
       env.figure("back_to_back_gaps_not_3", $sformatf("%0d", gap_errors), "0", $sformatf(
-                 "(%0d gaps measured, random and 500 kbit/s bit lengths)", gaps));
+                 "(%0d gaps measured, random, short and 500 kbit/s bit lengths)", gaps));
       env.figure("back_to_back_received", $sformatf("%0d/%0d", delivered, expected), "all",
                  $sformatf("(host ready just under one frame time, %0d overruns)", env.overruns));
     end
