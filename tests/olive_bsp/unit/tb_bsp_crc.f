@@ -1,0 +1,1 @@
+-f rtl/olive_bsp/olive_bsp.f
