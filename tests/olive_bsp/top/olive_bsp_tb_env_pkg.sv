@@ -24,16 +24,17 @@ package olive_bsp_tb_env_pkg;
     longint bits;
 
     function new();
-      configure_fixed(16, 13);
-      position = 0;
       worst_case_bits = 0;
       bits = 0;
+      configure_fixed(16, 13);
+      position = 0;
+      choose();
     endfunction
 
+    // A new timing takes effect at the next bit; the bit in progress keeps its length
     function void configure_fixed(input int clocks, input int sample_clock);
       fixed_length = clocks;
       fixed_sample = sample_clock;
-      choose();
     endfunction
 
     function void configure_random(input int shortest, input int longest, input int worst_percent);
@@ -41,7 +42,6 @@ package olive_bsp_tb_env_pkg;
       min_length = shortest;
       max_length = longest;
       worst_case_percent = worst_percent;
-      choose();
     endfunction
 
     function void choose();
@@ -205,6 +205,9 @@ package olive_bsp_tb_env_pkg;
     longint bit_count;
     bit bus_trace[$];
     int quiet_bits;
+    // A bench that runs past this many bits has hung: it reports and fails
+    longint watchdog_bits;
+    string phase;
     bit step_passive;
     bit step_listen_only;
     bit step_bus_off;
@@ -274,6 +277,8 @@ package olive_bsp_tb_env_pkg;
       clock_count = 0;
       bit_count = 0;
       quiet_bits = 0;
+      watchdog_bits = 2_000_000;
+      phase = "start";
       flag_checks = 0;
       flag_errors = 0;
       eof_pending = 0;
@@ -529,6 +534,11 @@ package olive_bsp_tb_env_pkg;
       void'(observer.step(raw_bit));
       bus_trace.push_back(raw_bit);
       bit_count++;
+      if (bit_count == watchdog_bits) begin
+        fail($sformatf("time-out in %s after %0d bits", phase, bit_count));
+        report();
+        $finish;
+      end
       quiet_bits = (everyone_idle() && bus_quiet()) ? quiet_bits + 1 : 0;
     endfunction
 

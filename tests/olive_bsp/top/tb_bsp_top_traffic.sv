@@ -49,17 +49,22 @@ module tb_bsp_top_traffic;
       // The host takes each record after a random number of clocks
       env.rx_policy = RX_RANDOM;
       env.rx_ready_percent = 20;
+      env.phase = "random traffic, random bit lengths";
       run.random_traffic(256);
       env.rx_policy = RX_ALWAYS;
+      env.phase = "back-to-back, random bit lengths";
       run.back_to_back(6, gaps, gap_errors, delivered, expected);
+      env.phase = "reset in operation";
       run.reset_in_operation(env.cases);
       // The shortest bits the bit contract allows: three to six clocks, the transmit point often
       // in the clock right after the sample point
       env.source.configure_random(3, 6, 50);
+      env.phase = "random traffic, short bits";
       run.random_traffic(64);
       run.back_to_back(6, gaps, gap_errors, delivered, expected);
       // 500 kbit/s: 80 clocks a bit, sample point in clock 65 (81.25 %)
       env.source.configure_fixed(80, 65);
+      env.phase = "random traffic, 500 kbit/s";
       run.random_traffic(32);
       run.back_to_back(6, gaps, gap_errors, delivered, expected);
       env.figure("back_to_back_gaps_not_3", $sformatf("%0d", gap_errors), "0", $sformatf(
