@@ -205,8 +205,9 @@ package olive_bsp_tb_env_pkg;
     longint bit_count;
     bit bus_trace[$];
     int quiet_bits;
-    // A bench that runs past this many bits has hung: it reports and fails
+    // A bench that runs past this many bits or clocks has hung: it reports and fails
     longint watchdog_bits;
+    longint watchdog_clocks;
     string phase;
     bit step_passive;
     bit step_listen_only;
@@ -278,6 +279,7 @@ package olive_bsp_tb_env_pkg;
       bit_count = 0;
       quiet_bits = 0;
       watchdog_bits = 2_000_000;
+      watchdog_clocks = 20_000_000;
       phase = "start";
       flag_checks = 0;
       flag_errors = 0;
@@ -693,6 +695,11 @@ package olive_bsp_tb_env_pkg;
       vif.tx_abort = in.tx_abort;
       vif.rx_ready = in.rx_ready;
       clock_count++;
+      if (clock_count == watchdog_clocks) begin
+        fail($sformatf("time-out in %s after %0d clocks", phase, clock_count));
+        report();
+        $finish;
+      end
       if (reference.engine.model_faults + reference.model_faults > 0) begin
         fail("reference model broke one of its own rules");
         reference.engine.model_faults = 0;
