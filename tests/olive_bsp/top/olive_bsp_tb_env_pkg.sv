@@ -24,16 +24,17 @@ package olive_bsp_tb_env_pkg;
     longint bits;
 
     function new();
-      configure_fixed(16, 13);
-      position = 0;
       worst_case_bits = 0;
       bits = 0;
+      configure_fixed(16, 13);
+      position = 0;
+      choose();
     endfunction
 
+    // A new timing takes effect at the next bit; the bit in progress keeps its length
     function void configure_fixed(input int clocks, input int sample_clock);
       fixed_length = clocks;
       fixed_sample = sample_clock;
-      choose();
     endfunction
 
     function void configure_random(input int shortest, input int longest, input int worst_percent);
@@ -41,7 +42,6 @@ package olive_bsp_tb_env_pkg;
       min_length = shortest;
       max_length = longest;
       worst_case_percent = worst_percent;
-      choose();
     endfunction
 
     function void choose();
@@ -205,6 +205,10 @@ package olive_bsp_tb_env_pkg;
     longint bit_count;
     bit bus_trace[$];
     int quiet_bits;
+    // A bench that runs past this many bits or clocks has hung: it reports and fails
+    longint watchdog_bits;
+    longint watchdog_clocks;
+    string phase;
     bit step_passive;
     bit step_listen_only;
     bit step_bus_off;
@@ -274,6 +278,9 @@ package olive_bsp_tb_env_pkg;
       clock_count = 0;
       bit_count = 0;
       quiet_bits = 0;
+      watchdog_bits = 2_000_000;
+      watchdog_clocks = 20_000_000;
+      phase = "start";
       flag_checks = 0;
       flag_errors = 0;
       eof_pending = 0;
@@ -529,6 +536,11 @@ package olive_bsp_tb_env_pkg;
       void'(observer.step(raw_bit));
       bus_trace.push_back(raw_bit);
       bit_count++;
+      if (bit_count == watchdog_bits) begin
+        fail($sformatf("time-out in %s after %0d bits", phase, bit_count));
+        report();
+        $finish;
+      end
       quiet_bits = (everyone_idle() && bus_quiet()) ? quiet_bits + 1 : 0;
     endfunction
 
@@ -683,6 +695,11 @@ package olive_bsp_tb_env_pkg;
       vif.tx_abort = in.tx_abort;
       vif.rx_ready = in.rx_ready;
       clock_count++;
+      if (clock_count == watchdog_clocks) begin
+        fail($sformatf("time-out in %s after %0d clocks", phase, clock_count));
+        report();
+        $finish;
+      end
       if (reference.engine.model_faults + reference.model_faults > 0) begin
         fail("reference model broke one of its own rules");
         reference.engine.model_faults = 0;
