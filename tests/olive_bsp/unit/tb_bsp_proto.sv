@@ -1213,6 +1213,148 @@ module tb_bsp_proto;
     integrate_and_idle();
   endtask
 
+  // Listen-only: an error runs a passive flag internally, with no drive and no event
+  task automatic listen_only_error();
+    int error_step;
+    listen_only = 1'b1;
+    receive_until_stuff_error(error_step);
+    recessive_bits(FLAG_BITS + DELIM_BITS + INTERMISSION_BITS + 1);
+    for (int i = error_step; i < steps.size(); i++)
+      check(!steps[i].next_enable && !steps[i].fc_valid, $sformatf(
+            "listen-only error: enable %b event %b at step %0d",
+            steps[i].next_enable,
+            steps[i].fc_valid,
+            i - error_step
+            ));
+    check(steps[$].idle, "listen-only error: idle again");
+    listen_only = 1'b0;
+    error_cases++;
+  endtask
+
+  // A bit error in the own overload flag starts an error flag in the next bit
+  task automatic overload_flag_bit_error(input int flag_bit);
+    bus_bit_t bus[$];
+    int first;
+    int at;
+    string label;
+    label = $sformatf("bit error at overload flag bit %0d", flag_bit);
+    other_frame(random_frame(), bus);
+    first = steps.size();
+    foreach (bus[i]) run_bit(bus[i].value, 1'b0);
+    run_bit(DOMINANT, 1'b0);
+    for (int i = 0; i < flag_bit; i++) run_bit(RECESSIVE, 1'b0);
+    run_bit(RECESSIVE, 1'b1);
+    at = steps.size() - 1;
+    recessive_bits(FLAG_BITS + DELIM_BITS + INTERMISSION_BITS + 1);
+    check(steps[at].field == FLD_OVL_FLAG && steps[at].err_valid && steps[at].err_kind == ERR_BIT,
+          $sformatf(
+          "%s: capture %b %s at %s",
+          label,
+          steps[at].err_valid,
+          steps[at].err_kind.name(),
+          steps[at].field.name()
+          ));
+    check(event_list(first) == $sformatf(
+          "%0d:FC_RX_SUCCESS %0d:FC_RX_ERROR_8 ", bus.size() - EOF_BITS - 2, at - first), $sformatf(
+          "%s: events '%s'", label, event_list(first)));
+    check_error_frame(at, 1'b0, label);
+    check(steps[$].idle, $sformatf("%s: idle again", label));
+    error_cases++;
+  endtask
+
+  // A transmitter's error with dominant bits after its flag: an event for every eighth
+  task automatic transmitter_wait_dominant(input int wait_dominant);
+    bus_bit_t bits[$];
+    bus_bit_t bus[$];
+    frame_t frame;
+    int first;
+    int at;
+    int offsets[$];
+    fc_kind_e kinds[$];
+    string label;
+    label = $sformatf("transmitter, %0d dominant bits after its flag", wait_dominant);
+    frame = random_frame();
+    frame_bits(frame, RECESSIVE, bits);
+    stuffed(bits, bus);
+    at = -1;
+    foreach (bus[i]) if (bus[i].field == FLD_DLC && at < 0) at = i;
+    tx_record  = frame;
+    tx_request = 1'b1;
+    tx_pending = !tx_on_bus;
+    run_bit(RECESSIVE, 1'b0);
+    first = steps.size();
+    for (int i = 0; i <= at; i++) run_bit(RECESSIVE, i == at);
+    tx_request = 1'b0;
+    tx_pending = 1'b0;
+    for (int i = 0; i < FLAG_BITS; i++) run_bit(RECESSIVE, 1'b0);
+    for (int i = 0; i < wait_dominant; i++) run_bit(DOMINANT, 1'b0);
+    recessive_bits(DELIM_BITS + INTERMISSION_BITS + 1);
+    offsets.push_back(at);
+    kinds.push_back(FC_TX_ERROR);
+    for (int k = DOMINANT_SEQUENCE; k <= wait_dominant; k += DOMINANT_SEQUENCE) begin
+      offsets.push_back(at + FLAG_BITS + k);
+      kinds.push_back(FC_TX_ERROR);
+    end
+    check(
+        event_list(first) == expected_events(offsets, kinds), $sformatf(
+        "%s: events '%s', expected '%s'", label, event_list(first), expected_events(offsets, kinds)
+        ));
+    check(steps[$].idle, $sformatf("%s: idle again", label));
+    error_cases++;
+  endtask
+
+  // Receivers accept SRR, R1 and R0 at either level: a frame with them inverted is delivered
+  task automatic reserved_bits_either_level(input bit extended);
+    bus_bit_t bits[$];
+    bus_bit_t unstuffed[$];
+    bus_bit_t bus[$];
+    bit message[$];
+    logic [CRC_W-1:0] crc_bits;
+    frame_t frame;
+    int first;
+    int delivered;
+    frame = random_frame();
+    frame.ide = extended;
+    frame_bits(frame, RECESSIVE, bits);
+    foreach (bits[i]) begin
+      if (bits[i].field == FLD_R0 || bits[i].field == FLD_R1 ||
+          (extended && bits[i].field == FLD_SRR_RTR))
+        bits[i].value = ~bits[i].value;
+      if (bits[i].field inside {[FLD_SOF : FLD_DATA]}) message.push_back(bits[i].value);
+    end
+    crc_bits = long_division(message);
+    foreach (bits[i]) if (bits[i].field == FLD_CRC) bits[i].value = crc_bits[CRC_W-1-bits[i].index];
+    stuffed(bits, bus);
+    first = steps.size();
+    foreach (bus[i]) run_bit(bus[i].value, 1'b0);
+    recessive_bits(INTERMISSION_BITS + 1);
+    delivered = 0;
+    for (int i = first; i < steps.size(); i++) begin
+      delivered += steps[i].rx_deliver;
+      check(
+          !steps[i].err_valid, $sformatf(
+          "reserved bits inverted: error %s at %s", steps[i].err_kind.name(), steps[i].field.name()
+          ));
+    end
+    check(delivered == 1, "reserved bits inverted: delivered");
+    frames_received++;
+  endtask
+
+  // Reset in operation in the middle of an own frame: recessive at once, integration again
+  task automatic reset_while_sending();
+    tx_record  = random_frame();
+    tx_request = 1'b1;
+    tx_pending = !tx_on_bus;
+    for (int i = 0; i < 25; i++) run_bit(RECESSIVE, 1'b0);
+    check(steps[$].transmitting, "sending before the reset");
+    reset_unit();
+    recessive_bits(1);
+    check(!steps[$].drive_enable && !steps[$].next_enable && steps[$].field == FLD_INTEGRATE,
+          "reset in operation while sending");
+    recessive_bits(INTEGRATION_BITS);
+    check(steps[$].idle, "idle after the reset");
+  endtask
+
   initial begin
     int seed;
     int sof_step;
@@ -1266,6 +1408,13 @@ module tb_bsp_proto;
     for (int i = 0; i < DELIM_BITS - 1; i++) delimiter_dominant(i);
     suspend_transmission(1'b0);
     suspend_transmission(1'b1);
+    listen_only_error();
+    for (int i = 0; i < FLAG_BITS; i++) overload_flag_bit_error(i);
+    transmitter_wait_dominant(DOMINANT_SEQUENCE - 1);
+    transmitter_wait_dominant(2 * DOMINANT_SEQUENCE);
+    reserved_bits_either_level(1'b0);
+    reserved_bits_either_level(1'b1);
+    reset_while_sending();
     // Reset in operation in the middle of a frame: integration again, then traffic
     begin
       bus_bit_t bus[$];
