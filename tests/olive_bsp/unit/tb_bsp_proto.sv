@@ -1355,6 +1355,71 @@ module tb_bsp_proto;
     check(steps[$].idle, "idle after the reset");
   endtask
 
+  // Random single flips in received frames: wherever an error is found, the capture and the one
+  // receive-error event are in that step, the active flag starts in the next bit, nothing is
+  // delivered after it and the node returns to idle
+  int flips_detected;
+  int flips_undetected;
+
+  task automatic random_receive_flips(input int count);
+    for (int frame = 0; frame < count; frame++) begin
+      bus_bit_t bus[$];
+      int first;
+      int flip_at;
+      int error_step;
+      string label;
+      other_frame(random_frame(), bus);
+      flip_at = $urandom_range(bus.size() - 3, 1);
+      label = $sformatf(
+          "random flip %0d at bit %0d (%s %0d%s)",
+          frame,
+          flip_at,
+          bus[flip_at].field.name(),
+          bus[flip_at].index,
+          bus[flip_at].stuff ? " stuff" : ""
+      );
+      first = steps.size();
+      error_step = -1;
+      foreach (bus[i]) begin
+        run_bit(bus[i].value, i == flip_at);
+        if (steps[$].err_valid) begin
+          error_step = steps.size() - 1;
+          break;
+        end
+      end
+      recessive_bits(FLAG_BITS + DELIM_BITS + INTERMISSION_BITS + 1);
+      if (error_step < 0) begin
+        flips_undetected++;
+        continue;
+      end
+      flips_detected++;
+      check(steps[error_step].frame_clear && !steps[error_step].err_tx, $sformatf(
+            "%s: clear %b tx %b", label, steps[error_step].frame_clear, steps[error_step].err_tx));
+      check(steps[error_step].fc_valid && steps[error_step].fc_kind == FC_RX_ERROR, $sformatf(
+            "%s: event %b %s in the error step",
+            label,
+            steps[error_step].fc_valid,
+            steps[error_step].fc_kind.name()
+            ));
+      for (int i = first; i < error_step; i++)
+      check(!steps[i].fc_valid || steps[i].fc_kind == FC_RX_SUCCESS, $sformatf(
+            "%s: event %s before the error", label, steps[i].fc_kind.name()));
+      for (int i = error_step + 1; i < steps.size(); i++)
+      check(!steps[i].fc_valid && !steps[i].err_valid && !steps[i].rx_deliver, $sformatf(
+            "%s: event %b error %b delivery %b after the error",
+            label,
+            steps[i].fc_valid,
+            steps[i].err_valid,
+            steps[i].rx_deliver
+            ));
+      // The flips end before the validity point: nothing is delivered before the error
+      for (int i = first; i < error_step; i++)
+      check(!steps[i].rx_deliver, $sformatf("%s: delivered before the error", label));
+      check_error_frame(error_step, 1'b0, label);
+      check(steps[$].idle, $sformatf("%s: idle again", label));
+    end
+  endtask
+
   initial begin
     int seed;
     int sof_step;
@@ -1415,6 +1480,11 @@ module tb_bsp_proto;
     reserved_bits_either_level(1'b0);
     reserved_bits_either_level(1'b1);
     reset_while_sending();
+    flips_detected   = 0;
+    flips_undetected = 0;
+    random_receive_flips(300);
+    $display("FIGURE tb_bsp_proto random_flips_detected=%0d undetected=%0d", flips_detected,
+             flips_undetected);
     // Reset in operation in the middle of a frame: integration again, then traffic
     begin
       bus_bit_t bus[$];
