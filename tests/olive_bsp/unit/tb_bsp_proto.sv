@@ -1420,6 +1420,65 @@ module tb_bsp_proto;
     end
   endtask
 
+  // A dominant third intermission bit is SOF: a receiver takes the frame; a node with a request
+  // pending joins as transmitter and sends the first identifier bit next
+  task automatic sof_at_third_intermission_bit(input bit pending_request);
+    bus_bit_t first_bus[$];
+    bus_bit_t bits[$];
+    bus_bit_t bus[$];
+    frame_t frame;
+    int sof_step;
+    string label;
+    label = pending_request ? "joined at a SOF in intermission" : "SOF in intermission";
+    other_frame(random_frame(), first_bus);
+    foreach (first_bus[i]) run_bit(first_bus[i].value, 1'b0);
+    frame = random_frame();
+    if (!pending_request) begin
+      recessive_bits(INTERMISSION_BITS - 1);
+      receive_frame(frame, label);
+      return;
+    end
+    tx_record  = frame;
+    tx_request = 1'b1;
+    tx_pending = !tx_on_bus;
+    recessive_bits(INTERMISSION_BITS - 1);
+    frame_bits(frame, DOMINANT, bits);
+    stuffed(bits, bus);
+    sof_step = steps.size();
+    // The other node sends the same frame; a third node's ACK is the dominant ACK slot
+    foreach (bus[i]) run_bit(bus[i].value, 1'b0);
+    recessive_bits(INTERMISSION_BITS + 1);
+    check(
+        steps[sof_step].field == FLD_INTERMISSION && steps[sof_step].index == 2 &&
+          steps[sof_step].frame_sof && steps[sof_step].tx_start,
+        $sformatf(
+        "%s: SOF step at %s %0d, start %b",
+        label,
+        steps[sof_step].field.name(),
+        steps[sof_step].index,
+        steps[sof_step].tx_start
+        ));
+    check(!steps[sof_step].drive_enable, $sformatf("%s: sent its own SOF", label));
+    for (int i = 1; i < bus.size(); i++) begin
+      logic sent;
+      sent = (bus[i].field == FLD_ACK_SLOT && !bus[i].stuff) ? RECESSIVE : bus[i].value;
+      check(steps[sof_step+i].drive_enable && steps[sof_step+i].drive_bit == sent, $sformatf(
+            "%s: bit %0d (%s %0d) sent %b enable %b, expected %b",
+            label,
+            i,
+            bus[i].field.name(),
+            bus[i].index,
+            steps[sof_step+i].drive_bit,
+            steps[sof_step+i].drive_enable,
+            sent
+            ));
+      check(!steps[sof_step+i].err_valid, $sformatf("%s: error at bit %0d", label, i));
+    end
+    check(steps[sof_step+bus.size()-1].tx_done, $sformatf("%s: not done", label));
+    check(steps[$].idle, $sformatf("%s: idle again", label));
+    frames_sent++;
+  endtask
+
   initial begin
     int seed;
     int sof_step;
@@ -1480,6 +1539,8 @@ module tb_bsp_proto;
     reserved_bits_either_level(1'b0);
     reserved_bits_either_level(1'b1);
     reset_while_sending();
+    sof_at_third_intermission_bit(1'b0);
+    sof_at_third_intermission_bit(1'b1);
     flips_detected   = 0;
     flips_undetected = 0;
     random_receive_flips(300);
