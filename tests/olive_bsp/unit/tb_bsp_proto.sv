@@ -1213,6 +1213,272 @@ module tb_bsp_proto;
     integrate_and_idle();
   endtask
 
+  // Listen-only: an error runs a passive flag internally, with no drive and no event
+  task automatic listen_only_error();
+    int error_step;
+    listen_only = 1'b1;
+    receive_until_stuff_error(error_step);
+    recessive_bits(FLAG_BITS + DELIM_BITS + INTERMISSION_BITS + 1);
+    for (int i = error_step; i < steps.size(); i++)
+      check(!steps[i].next_enable && !steps[i].fc_valid, $sformatf(
+            "listen-only error: enable %b event %b at step %0d",
+            steps[i].next_enable,
+            steps[i].fc_valid,
+            i - error_step
+            ));
+    check(steps[$].idle, "listen-only error: idle again");
+    listen_only = 1'b0;
+    error_cases++;
+  endtask
+
+  // A bit error in the own overload flag starts an error flag in the next bit
+  task automatic overload_flag_bit_error(input int flag_bit);
+    bus_bit_t bus[$];
+    int first;
+    int at;
+    string label;
+    label = $sformatf("bit error at overload flag bit %0d", flag_bit);
+    other_frame(random_frame(), bus);
+    first = steps.size();
+    foreach (bus[i]) run_bit(bus[i].value, 1'b0);
+    run_bit(DOMINANT, 1'b0);
+    for (int i = 0; i < flag_bit; i++) run_bit(RECESSIVE, 1'b0);
+    run_bit(RECESSIVE, 1'b1);
+    at = steps.size() - 1;
+    recessive_bits(FLAG_BITS + DELIM_BITS + INTERMISSION_BITS + 1);
+    check(steps[at].field == FLD_OVL_FLAG && steps[at].err_valid && steps[at].err_kind == ERR_BIT,
+          $sformatf(
+          "%s: capture %b %s at %s",
+          label,
+          steps[at].err_valid,
+          steps[at].err_kind.name(),
+          steps[at].field.name()
+          ));
+    check(event_list(first) == $sformatf(
+          "%0d:FC_RX_SUCCESS %0d:FC_RX_ERROR_8 ", bus.size() - EOF_BITS - 2, at - first), $sformatf(
+          "%s: events '%s'", label, event_list(first)));
+    check_error_frame(at, 1'b0, label);
+    check(steps[$].idle, $sformatf("%s: idle again", label));
+    error_cases++;
+  endtask
+
+  // A transmitter's error with dominant bits after its flag: an event for every eighth
+  task automatic transmitter_wait_dominant(input int wait_dominant);
+    bus_bit_t bits[$];
+    bus_bit_t bus[$];
+    frame_t frame;
+    int first;
+    int at;
+    int offsets[$];
+    fc_kind_e kinds[$];
+    string label;
+    label = $sformatf("transmitter, %0d dominant bits after its flag", wait_dominant);
+    frame = random_frame();
+    frame_bits(frame, RECESSIVE, bits);
+    stuffed(bits, bus);
+    at = -1;
+    foreach (bus[i]) if (bus[i].field == FLD_DLC && at < 0) at = i;
+    tx_record  = frame;
+    tx_request = 1'b1;
+    tx_pending = !tx_on_bus;
+    run_bit(RECESSIVE, 1'b0);
+    first = steps.size();
+    for (int i = 0; i <= at; i++) run_bit(RECESSIVE, i == at);
+    tx_request = 1'b0;
+    tx_pending = 1'b0;
+    for (int i = 0; i < FLAG_BITS; i++) run_bit(RECESSIVE, 1'b0);
+    for (int i = 0; i < wait_dominant; i++) run_bit(DOMINANT, 1'b0);
+    recessive_bits(DELIM_BITS + INTERMISSION_BITS + 1);
+    offsets.push_back(at);
+    kinds.push_back(FC_TX_ERROR);
+    for (int k = DOMINANT_SEQUENCE; k <= wait_dominant; k += DOMINANT_SEQUENCE) begin
+      offsets.push_back(at + FLAG_BITS + k);
+      kinds.push_back(FC_TX_ERROR);
+    end
+    check(
+        event_list(first) == expected_events(offsets, kinds), $sformatf(
+        "%s: events '%s', expected '%s'", label, event_list(first), expected_events(offsets, kinds)
+        ));
+    check(steps[$].idle, $sformatf("%s: idle again", label));
+    error_cases++;
+  endtask
+
+  // Receivers accept SRR, R1 and R0 at either level: a frame with them inverted is delivered
+  task automatic reserved_bits_either_level(input bit extended);
+    bus_bit_t bits[$];
+    bus_bit_t unstuffed[$];
+    bus_bit_t bus[$];
+    bit message[$];
+    logic [CRC_W-1:0] crc_bits;
+    frame_t frame;
+    int first;
+    int delivered;
+    frame = random_frame();
+    frame.ide = extended;
+    frame_bits(frame, RECESSIVE, bits);
+    foreach (bits[i]) begin
+      if (bits[i].field == FLD_R0 || bits[i].field == FLD_R1 ||
+          (extended && bits[i].field == FLD_SRR_RTR))
+        bits[i].value = ~bits[i].value;
+      if (bits[i].field inside {[FLD_SOF : FLD_DATA]}) message.push_back(bits[i].value);
+    end
+    crc_bits = long_division(message);
+    foreach (bits[i]) if (bits[i].field == FLD_CRC) bits[i].value = crc_bits[CRC_W-1-bits[i].index];
+    stuffed(bits, bus);
+    first = steps.size();
+    foreach (bus[i]) run_bit(bus[i].value, 1'b0);
+    recessive_bits(INTERMISSION_BITS + 1);
+    delivered = 0;
+    for (int i = first; i < steps.size(); i++) begin
+      delivered += steps[i].rx_deliver;
+      check(
+          !steps[i].err_valid, $sformatf(
+          "reserved bits inverted: error %s at %s", steps[i].err_kind.name(), steps[i].field.name()
+          ));
+    end
+    check(delivered == 1, "reserved bits inverted: delivered");
+    frames_received++;
+  endtask
+
+  // Reset in operation in the middle of an own frame: recessive at once, integration again
+  task automatic reset_while_sending();
+    tx_record  = random_frame();
+    tx_request = 1'b1;
+    tx_pending = !tx_on_bus;
+    for (int i = 0; i < 25; i++) run_bit(RECESSIVE, 1'b0);
+    check(steps[$].transmitting, "sending before the reset");
+    reset_unit();
+    recessive_bits(1);
+    check(!steps[$].drive_enable && !steps[$].next_enable && steps[$].field == FLD_INTEGRATE,
+          "reset in operation while sending");
+    recessive_bits(INTEGRATION_BITS);
+    check(steps[$].idle, "idle after the reset");
+  endtask
+
+  // Random single flips in received frames: wherever an error is found, the capture and the one
+  // receive-error event are in that step, the active flag starts in the next bit, nothing is
+  // delivered after it and the node returns to idle
+  int flips_detected;
+  int flips_undetected;
+
+  task automatic random_receive_flips(input int count);
+    for (int frame = 0; frame < count; frame++) begin
+      bus_bit_t bus[$];
+      int first;
+      int flip_at;
+      int error_step;
+      string label;
+      other_frame(random_frame(), bus);
+      flip_at = $urandom_range(bus.size() - 3, 1);
+      label = $sformatf(
+          "random flip %0d at bit %0d (%s %0d%s)",
+          frame,
+          flip_at,
+          bus[flip_at].field.name(),
+          bus[flip_at].index,
+          bus[flip_at].stuff ? " stuff" : ""
+      );
+      first = steps.size();
+      error_step = -1;
+      foreach (bus[i]) begin
+        run_bit(bus[i].value, i == flip_at);
+        if (steps[$].err_valid) begin
+          error_step = steps.size() - 1;
+          break;
+        end
+      end
+      recessive_bits(FLAG_BITS + DELIM_BITS + INTERMISSION_BITS + 1);
+      if (error_step < 0) begin
+        flips_undetected++;
+        continue;
+      end
+      flips_detected++;
+      check(steps[error_step].frame_clear && !steps[error_step].err_tx, $sformatf(
+            "%s: clear %b tx %b", label, steps[error_step].frame_clear, steps[error_step].err_tx));
+      check(steps[error_step].fc_valid && steps[error_step].fc_kind == FC_RX_ERROR, $sformatf(
+            "%s: event %b %s in the error step",
+            label,
+            steps[error_step].fc_valid,
+            steps[error_step].fc_kind.name()
+            ));
+      for (int i = first; i < error_step; i++)
+      check(!steps[i].fc_valid || steps[i].fc_kind == FC_RX_SUCCESS, $sformatf(
+            "%s: event %s before the error", label, steps[i].fc_kind.name()));
+      for (int i = error_step + 1; i < steps.size(); i++)
+      check(!steps[i].fc_valid && !steps[i].err_valid && !steps[i].rx_deliver, $sformatf(
+            "%s: event %b error %b delivery %b after the error",
+            label,
+            steps[i].fc_valid,
+            steps[i].err_valid,
+            steps[i].rx_deliver
+            ));
+      // The flips end before the validity point: nothing is delivered before the error
+      for (int i = first; i < error_step; i++)
+      check(!steps[i].rx_deliver, $sformatf("%s: delivered before the error", label));
+      check_error_frame(error_step, 1'b0, label);
+      check(steps[$].idle, $sformatf("%s: idle again", label));
+    end
+  endtask
+
+  // A dominant third intermission bit is SOF: a receiver takes the frame; a node with a request
+  // pending joins as transmitter and sends the first identifier bit next
+  task automatic sof_at_third_intermission_bit(input bit pending_request);
+    bus_bit_t first_bus[$];
+    bus_bit_t bits[$];
+    bus_bit_t bus[$];
+    frame_t frame;
+    int sof_step;
+    string label;
+    label = pending_request ? "joined at a SOF in intermission" : "SOF in intermission";
+    other_frame(random_frame(), first_bus);
+    foreach (first_bus[i]) run_bit(first_bus[i].value, 1'b0);
+    frame = random_frame();
+    if (!pending_request) begin
+      recessive_bits(INTERMISSION_BITS - 1);
+      receive_frame(frame, label);
+      return;
+    end
+    tx_record  = frame;
+    tx_request = 1'b1;
+    tx_pending = !tx_on_bus;
+    recessive_bits(INTERMISSION_BITS - 1);
+    frame_bits(frame, DOMINANT, bits);
+    stuffed(bits, bus);
+    sof_step = steps.size();
+    // The other node sends the same frame; a third node's ACK is the dominant ACK slot
+    foreach (bus[i]) run_bit(bus[i].value, 1'b0);
+    recessive_bits(INTERMISSION_BITS + 1);
+    check(
+        steps[sof_step].field == FLD_INTERMISSION && steps[sof_step].index == 2 &&
+          steps[sof_step].frame_sof && steps[sof_step].tx_start,
+        $sformatf(
+        "%s: SOF step at %s %0d, start %b",
+        label,
+        steps[sof_step].field.name(),
+        steps[sof_step].index,
+        steps[sof_step].tx_start
+        ));
+    check(!steps[sof_step].drive_enable, $sformatf("%s: sent its own SOF", label));
+    for (int i = 1; i < bus.size(); i++) begin
+      logic sent;
+      sent = (bus[i].field == FLD_ACK_SLOT && !bus[i].stuff) ? RECESSIVE : bus[i].value;
+      check(steps[sof_step+i].drive_enable && steps[sof_step+i].drive_bit == sent, $sformatf(
+            "%s: bit %0d (%s %0d) sent %b enable %b, expected %b",
+            label,
+            i,
+            bus[i].field.name(),
+            bus[i].index,
+            steps[sof_step+i].drive_bit,
+            steps[sof_step+i].drive_enable,
+            sent
+            ));
+      check(!steps[sof_step+i].err_valid, $sformatf("%s: error at bit %0d", label, i));
+    end
+    check(steps[sof_step+bus.size()-1].tx_done, $sformatf("%s: not done", label));
+    check(steps[$].idle, $sformatf("%s: idle again", label));
+    frames_sent++;
+  endtask
+
   initial begin
     int seed;
     int sof_step;
@@ -1266,6 +1532,20 @@ module tb_bsp_proto;
     for (int i = 0; i < DELIM_BITS - 1; i++) delimiter_dominant(i);
     suspend_transmission(1'b0);
     suspend_transmission(1'b1);
+    listen_only_error();
+    for (int i = 0; i < FLAG_BITS; i++) overload_flag_bit_error(i);
+    transmitter_wait_dominant(DOMINANT_SEQUENCE - 1);
+    transmitter_wait_dominant(2 * DOMINANT_SEQUENCE);
+    reserved_bits_either_level(1'b0);
+    reserved_bits_either_level(1'b1);
+    reset_while_sending();
+    sof_at_third_intermission_bit(1'b0);
+    sof_at_third_intermission_bit(1'b1);
+    flips_detected   = 0;
+    flips_undetected = 0;
+    random_receive_flips(300);
+    $display("FIGURE tb_bsp_proto random_flips_detected=%0d undetected=%0d", flips_detected,
+             flips_undetected);
     // Reset in operation in the middle of a frame: integration again, then traffic
     begin
       bus_bit_t bus[$];
