@@ -1,10 +1,12 @@
 // Random regression of olive_sync_top on the seed, every clock and every SPI read checked against
 // the pin-only reference model: legal and illegal timing sets over the whole prescaler range,
 // operating modes, triple sampling, configuration lock, CRC-protected SPI frames, remote traffic
-// within +/-1 %, noise, the node sending through a loop delay, stuck levels, bad frames, resets.
+// within +/-1 %, error and overload flags of two remote CAN nodes, noise, the node sending through
+// a loop delay, stuck levels, bad frames, resets.
 `timescale 1ns / 1ps
 module tb_top_random;
   import olive_sync_pkg::*;
+  import olive_sync_tb_can_pkg::*;
 
   // Non-default parameters, so that the reset values come from the parameters
   localparam int RESET_PRESCALER = 4;
@@ -15,7 +17,7 @@ module tb_top_random;
   localparam int DOM_TIMEOUT = 1200;
   localparam int SPI_MAX = 6;
   localparam int CLK_NS = 25;
-  localparam real HALF_CLK_NS = 12.5;
+  localparam real LOOP_EDGE_OFFSET_NS = 0.5;
   localparam longint RUN_CYCLES = 2_000_000;
   // An episode on the longest bit may run on after the end of the run
   localparam longint WATCHDOG_CYCLES = RUN_CYCLES + 1_000_000;
@@ -25,49 +27,65 @@ module tb_top_random;
   localparam int MAX_OFFSET_PPM = 10000;
   localparam int RESET_MIN_GAP_CLOCKS = 150_000;
   localparam int RESET_MAX_GAP_CLOCKS = 450_000;
+  // Error traffic: two remote CAN nodes at the timing in use, on bits of at most this many clocks
+  localparam int REMOTE_NODES = 2;
+  localparam int SENDER_NODE = 0;
+  localparam int WITNESS_NODE = 1;
+  localparam int ERROR_MAX_BIT_CLOCKS = 400;
+  localparam int ERROR_EPISODE_MAX_BITS = 600;
+  localparam int ERROR_NODES_IDLE_MAX_BITS = 40;
+  localparam int ERROR_FRAME_DLC_MAX = 2;
+  localparam int EOF_FLAG_BITS_MAX = EOF_BITS - 2;
+  localparam int ERROR_TAIL_BITS_MAX = 14;
+  localparam int NODE_LOOP_MIN_NS = 20;
+  localparam int NODE_LOOP_MAX_NS = 900;
+  // Initial value of the SPI frames' CRC-8 in the specification
+  localparam logic [7:0] HOST_CRC_INIT = 8'hFF;
+
+  // Where the flags of an error-traffic episode come
+  typedef enum int {
+    ERR_WITNESS_FLAG_IN_FRAME,
+    ERR_SENDER_FLAG_IN_FRAME,
+    ERR_FLAG_IN_NODE_FRAME,
+    ERR_FLAG_IN_EOF,
+    ERR_OVERLOAD,
+    ERR_ERROR_THEN_OVERLOAD,
+    ERR_FLAG_NEAR_CRC_END,
+    ERR_KINDS
+  } error_kind_e;
 
   // ---------------------------------------------------------------------------------------------
-  // Clock, pins and bus
+  // Bench pins and the shared harness
   // ---------------------------------------------------------------------------------------------
   logic clk;
   logic rst_n;
   logic remote_line;
-  logic echo_line;
   logic noise_flip;
   logic can_rx;
-  logic spi_sclk;
-  logic spi_cs_n;
-  logic spi_mosi;
-  logic spi_miso;
-  logic spi_miso_oe;
   logic tx_bit;
   logic tx_enable;
-  logic can_tx;
-  logic tx_point;
-  logic sample_point;
-  logic sampled_bit;
-  logic bit_error;
-  logic hard_sync;
-  logic resync;
-  logic bus_idle;
-  logic hs_enabled;
-  logic irq;
-  logic [1:0] mode;
   int loop_delay_ns;
+  // The DUT transceiver's RXD: the bus junction, where the DUT's own TXD arrives after its loop
+  // delay and the remote nodes' TXD without delay
+  logic xcvr_rxd;
+  // Remote CAN nodes: on the bus only while connected, for an error-traffic episode
+  logic [REMOTE_NODES-1:0] node_txd;
+  logic [REMOTE_NODES-1:0] node_bus_txd;
+  logic [REMOTE_NODES-1:0] node_bus_rxd;
+  logic [REMOTE_NODES-1:0] nodes_rxd;
+  logic nodes_connected;
 
-  initial begin
-    // rising edges at 12.5 ns + k x 25 ns, half a nanosecond away from every stimulus edge
-    clk = 1'b0;
-    #(HALF_CLK_NS * 1ns);
-    clk = 1'b1;
-    forever #(HALF_CLK_NS * 1ns) clk = ~clk;
-  end
+  assign node_bus_txd = nodes_connected ? node_txd : '1;
+  assign nodes_rxd = nodes_connected ? ({REMOTE_NODES{remote_line}} & node_bus_rxd) : '1;
+  assign can_rx = (remote_line & xcvr_rxd) ^ noise_flip;
 
-  assign can_rx = (remote_line & echo_line) ^ noise_flip;
-  initial echo_line = 1'b1;
-  always @(can_tx) echo_line <= #((real'(loop_delay_ns) + 0.5) * 1ns) can_tx;
-
-  olive_sync_top #(
+  // Clock, DUT with the bench's parameters, SPI master, the bus with the DUT's transceiver and
+  // one per remote node; the bench drives the bit interface itself
+  olive_sync_tb_harness #(
+      .NAME            ("tb_top_random"),
+      .WATCHDOG_CLOCKS (WATCHDOG_CYCLES),
+      .REMOTES         (REMOTE_NODES),
+      .STREAM          (1'b0),
       .PRESCALER       (RESET_PRESCALER),
       .PROP_SEG        (RESET_PROP_SEG),
       .PHASE_SEG1      (RESET_PHASE_SEG1),
@@ -75,28 +93,16 @@ module tb_top_random;
       .SJW             (RESET_SJW),
       .DOM_TIMEOUT_CLKS(DOM_TIMEOUT),
       .SPI_MAX_BYTES   (SPI_MAX)
-  ) u_dut (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_can_rx      (can_rx),
-      .o_can_tx      (can_tx),
-      .i_spi_sclk    (spi_sclk),
-      .i_spi_cs_n    (spi_cs_n),
-      .i_spi_mosi    (spi_mosi),
-      .o_spi_miso    (spi_miso),
-      .o_spi_miso_oe (spi_miso_oe),
-      .i_tx_bit      (tx_bit),
-      .i_tx_enable   (tx_enable),
-      .o_tx_point    (tx_point),
-      .o_sample_point(sample_point),
-      .o_sampled_bit (sampled_bit),
-      .o_bit_error   (bit_error),
-      .o_hard_sync   (hard_sync),
-      .o_resync      (resync),
-      .o_bus_idle    (bus_idle),
-      .o_hs_enabled  (hs_enabled),
-      .o_irq         (irq),
-      .o_mode        (mode)
+  ) u_harness (
+      .o_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_can_rx    (can_rx),
+      .i_tx_bit    (tx_bit),
+      .i_tx_enable (tx_enable),
+      .o_xcvr_rxd  (xcvr_rxd),
+      .i_remote_txd(node_bus_txd),
+      .o_remote_rxd(node_bus_rxd),
+      .o_bus_line  ()
   );
 
   olive_sync_tb_ref_model #(
@@ -111,36 +117,43 @@ module tb_top_random;
       .i_clk             (clk),
       .i_rst_n           (rst_n),
       .i_can_rx          (can_rx),
-      .i_spi_sclk        (spi_sclk),
-      .i_spi_cs_n        (spi_cs_n),
-      .i_spi_mosi        (spi_mosi),
+      .i_spi_sclk        (u_harness.spi_sclk),
+      .i_spi_cs_n        (u_harness.spi_cs_n),
+      .i_spi_mosi        (u_harness.spi_mosi),
       .i_tx_bit          (tx_bit),
       .i_tx_enable       (tx_enable),
-      .i_dut_can_tx      (can_tx),
-      .i_dut_spi_miso    (spi_miso),
-      .i_dut_spi_miso_oe (spi_miso_oe),
-      .i_dut_tx_point    (tx_point),
-      .i_dut_sample_point(sample_point),
-      .i_dut_sampled_bit (sampled_bit),
-      .i_dut_bit_error   (bit_error),
-      .i_dut_hard_sync   (hard_sync),
-      .i_dut_resync      (resync),
-      .i_dut_bus_idle    (bus_idle),
-      .i_dut_hs_enabled  (hs_enabled),
-      .i_dut_irq         (irq),
-      .i_dut_mode        (mode)
-  );
-
-  olive_sync_tb_spi_master u_spi (
-      .o_sclk(spi_sclk),
-      .o_cs_n(spi_cs_n),
-      .o_mosi(spi_mosi),
-      .i_miso(spi_miso)
+      .i_dut_can_tx      (u_harness.can_tx),
+      .i_dut_spi_miso    (u_harness.spi_miso),
+      .i_dut_spi_miso_oe (u_harness.spi_miso_oe),
+      .i_dut_tx_point    (u_harness.tx_point),
+      .i_dut_sample_point(u_harness.sample_point),
+      .i_dut_sampled_bit (u_harness.sampled_bit),
+      .i_dut_bit_error   (u_harness.bit_error),
+      .i_dut_hard_sync   (u_harness.hard_sync),
+      .i_dut_resync      (u_harness.resync),
+      .i_dut_bus_idle    (u_harness.bus_idle),
+      .i_dut_hs_enabled  (u_harness.hs_enabled),
+      .i_dut_irq         (u_harness.irq),
+      .i_dut_mode        (u_harness.mode)
   );
 
   olive_sync_tb_bit_driver u_remote (.o_line(remote_line));
 
   olive_sync_tb_noise u_noise (.o_flip(noise_flip));
+
+  olive_sync_tb_remote_node #(
+      .NAME("sender")
+  ) u_sender (
+      .i_rxd(nodes_rxd[SENDER_NODE]),
+      .o_txd(node_txd[SENDER_NODE])
+  );
+
+  olive_sync_tb_remote_node #(
+      .NAME("witness")
+  ) u_witness (
+      .i_rxd(nodes_rxd[WITNESS_NODE]),
+      .o_txd(node_txd[WITNESS_NODE])
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Cycle count and the node's bit source
@@ -149,6 +162,7 @@ module tb_top_random;
   bit node_bits[$];
   bit node_idle_bit;
   bit node_idle_enable;
+  bit node_abort_on_error;
   bit running;
 
   initial cycle = 0;
@@ -156,7 +170,10 @@ module tb_top_random;
 
   // The bit-stream layer presents its next bit in the clock after the sample point
   always @(negedge clk) begin
-    if (sample_point) begin
+    watch_delimiters();
+    if (u_harness.sample_point) begin
+      // in error traffic the layer ends its frame at a bit error, as a CAN controller does
+      if (u_harness.bit_error && node_abort_on_error) node_bits.delete();
       if (node_bits.size() > 0) begin
         tx_bit = node_bits.pop_front();
         tx_enable = 1'b1;
@@ -167,9 +184,20 @@ module tb_top_random;
     end
   end
 
+  // The node's own loop: its TXD through the DUT's transceiver to the bus and straight back; the
+  // half nanosecond keeps the echo's edges off the clock edges
+  task automatic set_loop_delay(input int delay_ns);
+    loop_delay_ns = delay_ns;
+    u_harness.set_dut_delays(real'(delay_ns) + LOOP_EDGE_OFFSET_NS, 0.0);
+  endtask
+
   // Bit length in clocks of the timing in use, as the reference model holds it
   function automatic int active_bit_clocks();
     return u_model.bit_last_r + 1;
+  endfunction
+
+  function automatic op_mode_e active_mode_now();
+    return u_model.active_mode();
   endfunction
 
   function automatic int active_prescaler();
@@ -198,6 +226,21 @@ module tb_top_random;
   int unsigned episodes_stuck_bus;
   int unsigned episodes_stuck_node;
   int unsigned episodes_idle;
+  int unsigned episodes_error;
+  int unsigned episodes_error_deferred;
+  int unsigned error_kind_count[ERR_KINDS];
+  int unsigned error_frames;
+  int unsigned overload_frames;
+  int unsigned detected_error_flags;
+  int unsigned error_traffic_mismatches;
+  int unsigned error_hs_rises;
+  int unsigned error_idle_rises;
+  int unsigned error_commits;
+  int unsigned error_node_bit_errors;
+  int unsigned error_episodes_on_bus;
+  int unsigned hs_after_delimiter;
+  longint error_episode_clocks;
+  int unsigned idle_after_delimiter;
   int unsigned spi_ops;
   int unsigned spi_bad;
   int unsigned spi_timing_writes;
@@ -206,6 +249,8 @@ module tb_top_random;
   int unsigned spi_crc_frames;
   int unsigned spi_crc_bad;
   int unsigned spi_crc_toggles;
+  int unsigned spi_crc_crafted;
+  int unsigned spi_crc_without_len;
   int unsigned spi_lock_attempts;
   int unsigned spi_clears;
   int unsigned spi_new_reads;
@@ -245,11 +290,201 @@ module tb_top_random;
     end
   endtask
 
+  // ---------------------------------------------------------------------------------------------
+  // Error and overload traffic: the two remote nodes join the bus at the timing in use, send short
+  // frames and raise a requested error or overload flag; the other node answers with its own,
+  // which superposes, and both end with the delimiter and intermission
+  // ---------------------------------------------------------------------------------------------
+  function automatic can_frame short_frame();
+    bit extended;
+    int id;
+    extended = (random_range(0, 3) == 0);
+    if (extended) id = int'($urandom_range(32'h1FFFFFFF, 0) & 32'h1FBFFFFF);
+    else id = random_range(0, ID_BASE_LEGAL_MAX);
+    return make_frame(
+        extended, id, 1'b0, random_range(0, ERROR_FRAME_DLC_MAX), {$urandom, $urandom}
+    );
+  endfunction
+
+  function automatic bit nodes_quiet();
+    return u_sender.engine.quiet() && u_witness.engine.quiet();
+  endfunction
+
+  function automatic bit nodes_idle();
+    return (u_sender.engine.state == ST_IDLE) && (u_witness.engine.state == ST_IDLE);
+  endfunction
+
+  task automatic wait_bits(input int bits);
+    repeat (bits * active_bit_clocks()) @(negedge clk);
+  endtask
+
+  task automatic error_traffic_episode();
+    error_kind_e kind;
+    can_frame frame;
+    bit unstuffed[$];
+    bit stuffed[$];
+    bit is_stuff[$];
+    int source_index[$];
+    int length;
+    int flag_after;
+    int waited;
+    int offset_ppm;
+    int loop_max_ns;
+    int unsigned errors_before;
+    int unsigned error_flags_before;
+    int unsigned overload_flags_before;
+    int unsigned detected_before;
+    int unsigned hs_rises_before;
+    int unsigned idle_rises_before;
+    int unsigned commits_before;
+    int unsigned bit_errors_before;
+    longint start_cycle;
+    // A CAN frame on the longest bits would take most of the run: a quiet stretch instead
+    if (active_bit_clocks() > ERROR_MAX_BIT_CLOCKS) begin
+      episodes_error_deferred++;
+      wait_bits(scaled_bits(8));
+      return;
+    end
+    episodes_error++;
+    start_cycle = cycle;
+    if (active_mode_now() != MODE_LOOPBACK_INTERNAL) error_episodes_on_bus++;
+    kind = error_kind_e'(random_range(0, int'(ERR_KINDS) - 1));
+    error_kind_count[kind]++;
+    errors_before = u_model.errors;
+    error_flags_before = u_sender.engine.error_flags_raised + u_witness.engine.error_flags_raised;
+    overload_flags_before = u_sender.engine.overload_flags_raised +
+        u_witness.engine.overload_flags_raised;
+    detected_before = u_sender.engine.error_count + u_witness.engine.error_count;
+    hs_rises_before = u_model.model_hs_rises;
+    idle_rises_before = u_model.model_idle_rises;
+    commits_before = u_model.model_commits;
+    bit_errors_before = u_model.model_bit_errors;
+    // Both nodes at the timing in use, on one oscillator offset within +/-1 %
+    offset_ppm = random_range(-MAX_OFFSET_PPM, MAX_OFFSET_PPM);
+    u_sender.set_timing(int'(u_model.active_r.prescaler), int'(u_model.active_r.prop_seg),
+                        int'(u_model.active_r.phase_seg1), int'(u_model.active_r.phase_seg2),
+                        int'(u_model.active_r.sjw));
+    u_witness.set_timing(int'(u_model.active_r.prescaler), int'(u_model.active_r.prop_seg),
+                         int'(u_model.active_r.phase_seg1), int'(u_model.active_r.phase_seg2),
+                         int'(u_model.active_r.sjw));
+    u_sender.set_ppm(real'(offset_ppm));
+    u_witness.set_ppm(real'(offset_ppm));
+    u_sender.resume_node();
+    u_witness.resume_node();
+    nodes_connected = 1'b1;
+    frame = short_frame();
+    frame.unstuffed_bits(unstuffed);
+    stuff_bits(unstuffed, stuffed, is_stuff, source_index);
+    length = stuffed.size();
+    // The six flag bits stay inside the stuffed bits of the frame
+    flag_after = random_range(1, length - ERROR_FLAG_BITS - 1);
+    case (kind)
+      ERR_WITNESS_FLAG_IN_FRAME: begin
+        u_witness.request_flag(ST_FRAME, flag_after, 1'b0);
+        u_sender.engine.queue_frame(frame);
+      end
+      ERR_SENDER_FLAG_IN_FRAME: begin
+        u_sender.request_flag(ST_FRAME, flag_after, 1'b0);
+        u_sender.engine.queue_frame(frame);
+      end
+      ERR_FLAG_IN_NODE_FRAME: begin
+        // The node sends the frame through its loop delay, within half of PROP_SEG
+        u_witness.request_flag(ST_FRAME, flag_after, 1'b0);
+        waited = 0;
+        while (!nodes_idle() && (waited < ERROR_NODES_IDLE_MAX_BITS)) begin
+          wait_bits(1);
+          waited++;
+        end
+        loop_max_ns = int'(u_model.active_r.prop_seg) * active_prescaler() * CLK_NS / 2;
+        if (loop_max_ns > NODE_LOOP_MAX_NS) loop_max_ns = NODE_LOOP_MAX_NS;
+        if (loop_max_ns < NODE_LOOP_MIN_NS) loop_max_ns = NODE_LOOP_MIN_NS;
+        set_loop_delay(random_range(NODE_LOOP_MIN_NS, loop_max_ns));
+        node_abort_on_error = 1'b1;
+        foreach (stuffed[index]) node_bits.push_back(stuffed[index]);
+        // CRC delimiter; the acknowledge and the end of frame are the remote nodes' to give
+        node_bits.push_back(RECESSIVE);
+      end
+      ERR_FLAG_IN_EOF: begin
+        u_witness.request_flag(ST_EOF, random_range(0, EOF_FLAG_BITS_MAX), 1'b0);
+        u_sender.engine.queue_frame(frame);
+      end
+      ERR_OVERLOAD: begin
+        u_witness.request_flag(ST_INTERMISSION, random_range(0, 1), 1'b1);
+        u_sender.engine.queue_frame(frame);
+      end
+      ERR_ERROR_THEN_OVERLOAD: begin
+        u_sender.request_flag(ST_FRAME, flag_after, 1'b0);
+        u_witness.request_flag(ST_INTERMISSION, random_range(0, 1), 1'b1);
+        u_sender.engine.queue_frame(frame);
+      end
+      default: begin
+        // Near the end of the CRC field, where the flags meet the CRC delimiter; a second frame
+        // follows the retransmission
+        u_witness.request_flag(ST_FRAME, random_range(length - ERROR_FLAG_BITS, length - 2), 1'b0);
+        u_sender.engine.queue_frame(frame);
+        u_sender.engine.queue_frame(short_frame());
+      end
+    endcase
+    // Until every frame is through and both nodes are idle again, retransmissions included
+    waited = 0;
+    while (!(nodes_quiet() && (node_bits.size() == 0)) && (waited < ERROR_EPISODE_MAX_BITS)) begin
+      wait_bits(1);
+      waited++;
+    end
+    wait_bits(random_range(0, ERROR_TAIL_BITS_MAX));
+    u_sender.pause_node();
+    u_witness.pause_node();
+    nodes_connected = 1'b0;
+    node_abort_on_error = 1'b0;
+    error_frames += u_sender.engine.error_flags_raised + u_witness.engine.error_flags_raised -
+        error_flags_before;
+    overload_frames += u_sender.engine.overload_flags_raised +
+        u_witness.engine.overload_flags_raised - overload_flags_before;
+    detected_error_flags += u_sender.engine.error_count + u_witness.engine.error_count -
+        detected_before;
+    error_traffic_mismatches += u_model.errors - errors_before;
+    error_hs_rises += u_model.model_hs_rises - hs_rises_before;
+    error_idle_rises += u_model.model_idle_rises - idle_rises_before;
+    error_commits += u_model.model_commits - commits_before;
+    error_episode_clocks += cycle - start_cycle;
+    if (kind == ERR_FLAG_IN_NODE_FRAME) begin
+      error_node_bit_errors += u_model.model_bit_errors - bit_errors_before;
+    end
+  endtask
+
+  // Hard-sync enable and bus idle at the pins after an error or overload delimiter of the remote
+  // nodes (the model predicts both in every clock; this counts that the traffic reached them)
+  bit   delimiter_before_hs;
+  bit   delimiter_before_idle;
+  logic hs_enabled_prev;
+  logic bus_idle_prev;
+  function automatic void watch_delimiters();
+    if (nodes_connected && ((u_sender.engine.state == ST_ERROR_DELIM) ||
+                            (u_witness.engine.state == ST_ERROR_DELIM))) begin
+      delimiter_before_hs   = 1'b1;
+      delimiter_before_idle = 1'b1;
+    end
+    if (!rst_n) begin
+      delimiter_before_hs   = 1'b0;
+      delimiter_before_idle = 1'b0;
+    end
+    if ((u_harness.hs_enabled === 1'b1) && (hs_enabled_prev === 1'b0) && delimiter_before_hs) begin
+      hs_after_delimiter++;
+      delimiter_before_hs = 1'b0;
+    end
+    if ((u_harness.bus_idle === 1'b1) && (bus_idle_prev === 1'b0) && delimiter_before_idle) begin
+      idle_after_delimiter++;
+      delimiter_before_idle = 1'b0;
+    end
+    hs_enabled_prev = u_harness.hs_enabled;
+    bus_idle_prev   = u_harness.bus_idle;
+  endfunction
+
   task automatic traffic_process();
     bit frame[$];
     int kind;
     while (running) begin
-      kind = random_range(0, 15);
+      kind = random_range(0, 16);
       remote_setup();
       noise_setup();
       @(negedge clk);
@@ -261,7 +496,7 @@ module tb_top_random;
       end else if (kind <= 9) begin
         episodes_node++;
         if (node_bits.size() == 0) begin
-          loop_delay_ns = random_range(20, 900);
+          set_loop_delay(random_range(20, 900));
           frame.delete();
           u_remote.append_frame(frame, scaled_bits(random_range(8, 70)), 0);
           // no acknowledge from anyone: the node sends its delimiters recessive
@@ -286,7 +521,7 @@ module tb_top_random;
         u_remote.drive_level(RECESSIVE, random_range(1, 3) * active_bit_clocks() * CLK_NS);
       end else if (kind == 13) begin
         episodes_stuck_node++;
-        loop_delay_ns = random_range(20, 900);
+        set_loop_delay(random_range(20, 900));
         node_idle_bit = DOMINANT;
         node_idle_enable = 1'b1;
         repeat (DOM_TIMEOUT + scaled_bits(random_range(0, 8)) * active_bit_clocks()) @(negedge clk);
@@ -297,6 +532,8 @@ module tb_top_random;
         node_idle_bit = RECESSIVE;
         node_idle_enable = 1'b0;
         wait_node_done();
+      end else if (kind == 16) begin
+        error_traffic_episode();
       end else begin
         episodes_idle++;
         u_noise.stop_random();
@@ -362,12 +599,12 @@ module tb_top_random;
     return {8'(sjw), 8'(ps2), 8'(ps1), 8'(prop), 8'(prescaler)};
   endfunction
 
-  // Host operations in the frame format in force (CONTROL.SPI_CRC_EN as the model holds it), and
-  // CRC-protected frames built here from the specification's CRC-8
+  // Host operations in the frame format in force (CONTROL.SPI_CRC_EN as the model holds it);
+  // CRC-protected frames from the SPI master model and its CRC-8, bad ones built here with it
   function automatic logic [7:0] crc_over(input logic [7:0] frame_bytes[$]);
     logic [7:0] crc;
-    crc = SPI_CRC_INIT;
-    foreach (frame_bytes[index]) crc = spi_crc_byte(crc, frame_bytes[index]);
+    crc = HOST_CRC_INIT;
+    foreach (frame_bytes[index]) crc = u_harness.u_spi.crc8_byte(crc, frame_bytes[index]);
     return crc;
   endfunction
 
@@ -379,21 +616,41 @@ module tb_top_random;
       if (index < 16) bits[127-8*index-:8] = frame_bytes[index];
     end
     if (num_bits > 128) num_bits = 128;
-    u_spi.frame_bits(bits, num_bits, miso_bits);
+    u_harness.u_spi.frame_bits(bits, num_bits, miso_bits);
   endtask
 
-  // CRC write frame; flip_bit >= 0 inverts one frame bit, sent_bytes >= 0 cuts the frame short
+  // CRC write frame CMD, LEN, data, CRC; flip_bit >= 0 inverts one frame bit, sent_bytes >= 0
+  // cuts the frame short
   task automatic crc_write(input logic [6:0] addr, input int count, input logic [63:0] data,
                            input int flip_bit, input int sent_bytes);
+    spi_crc_frames++;
+    u_harness.u_spi.write_frame_crc(addr, count, data, flip_bit, sent_bytes);
+  endtask
+
+  // A write frame with a residue of 0 that must not be applied: CMD, the given LEN, data_bytes
+  // data bytes, then the CRC of all of them
+  task automatic crc_write_crafted(input logic [6:0] addr, input logic [7:0] len_field,
+                                   input int data_bytes, input logic [63:0] data);
+    logic [7:0] frame_bytes[$];
+    frame_bytes.push_back({1'b1, addr});
+    frame_bytes.push_back(len_field);
+    for (int index = 0; index < data_bytes; index++) frame_bytes.push_back(data[8*index+:8]);
+    frame_bytes.push_back(crc_over(frame_bytes));
+    spi_crc_frames++;
+    spi_crc_crafted++;
+    send_bytes(frame_bytes, 8 * frame_bytes.size());
+  endtask
+
+  // A write frame of the format without LEN, CMD, data, CRC over CMD and data: in the format with
+  // LEN its first data byte is taken as LEN
+  task automatic crc_write_without_len(input logic [6:0] addr, input int count,
+                                       input logic [63:0] data);
     logic [7:0] frame_bytes[$];
     frame_bytes.push_back({1'b1, addr});
     for (int index = 0; index < count; index++) frame_bytes.push_back(data[8*index+:8]);
     frame_bytes.push_back(crc_over(frame_bytes));
-    if ((flip_bit >= 0) && (flip_bit < 8 * frame_bytes.size())) begin
-      frame_bytes[flip_bit/8][7-(flip_bit%8)] = !frame_bytes[flip_bit/8][7-(flip_bit%8)];
-    end
     spi_crc_frames++;
-    send_bytes(frame_bytes, 8 * ((sent_bytes >= 0) ? sent_bytes : frame_bytes.size()));
+    send_bytes(frame_bytes, 8 * frame_bytes.size());
   endtask
 
   // CRC read frame: CMD, LEN, then don't-care bytes; the model checks data and CRC at MISO
@@ -409,13 +666,13 @@ module tb_top_random;
 
   task automatic host_write(input logic [6:0] addr, input int count, input logic [63:0] data);
     if (u_model.crc_en_r) crc_write(addr, count, data, -1, -1);
-    else u_spi.write_regs(addr, count, data);
+    else u_harness.u_spi.write_regs(addr, count, data);
   endtask
 
   task automatic host_read(input logic [6:0] addr, input int count);
     logic [63:0] data;
     if (u_model.crc_en_r) crc_read(addr, 8'(count), count + 1);
-    else u_spi.read_regs(addr, count, data);
+    else u_harness.u_spi.read_regs(addr, count, data);
   endtask
 
   // CONTROL value that keeps the frame format and the lock as they are unless asked
@@ -487,9 +744,9 @@ module tb_top_random;
         continue;
       end
       if (random_range(0, 7) == 0) begin
-        u_spi.set_half_period_ns(random_range(100, 160));
-        u_spi.set_gap_ns(random_range(100, 400));
-        u_spi.set_jitter_ns(random_range(0, 40));
+        u_harness.u_spi.set_half_period_ns(random_range(100, 160));
+        u_harness.u_spi.set_gap_ns(random_range(100, 400));
+        u_harness.u_spi.set_jitter_ns(random_range(0, 40));
       end
       @(negedge clk);
       spi_ops++;
@@ -553,7 +810,7 @@ module tb_top_random;
             default: num_bits = 8 * (SPI_MAX + random_range(2, 8));
           endcase
           if (num_bits > 128) num_bits = 128;
-          u_spi.frame_bits(bits, num_bits, miso_bits);
+          u_harness.u_spi.frame_bits(bits, num_bits, miso_bits);
         end
         18, 19: host_read(ADDR_STATUS, random_range(1, 3));
         20, 21, 22: begin
@@ -584,23 +841,45 @@ module tb_top_random;
           host_write(ADDR_CONTROL, 1, 64'(control_byte(1'b0, 1'b0, !u_model.crc_en_r)));
         end
         28, 29: begin
-          // a corrupted or cut CRC write: one flipped bit, or cut at a byte boundary
+          // a corrupted or cut CRC write: one flipped bit, cut at a byte boundary, cut with its
+          // own CRC after the cut, a LEN that does not match or is out of range, the format
+          // without LEN
           spi_crc_bad++;
           count = random_range(1, SPI_MAX);
           data  = {$urandom, $urandom};
           first = random_range(0, 127);
-          if (random_range(0, 2) != 0) begin
-            crc_write(7'(first), count, data, random_range(0, 8 * (count + 2) - 1), -1);
-          end else begin
-            crc_write(7'(first), count, data, -1, random_range(1, count + 1));
-          end
+          case (random_range(
+              0, 7
+          ))
+            0, 1, 2: crc_write(7'(first), count, data, random_range(0, 8 * (count + 3) - 1), -1);
+            3: crc_write(7'(first), count, data, -1, random_range(1, count + 2));
+            4: crc_write_crafted(7'(first), 8'(count), random_range(0, count - 1), data);
+            5: begin
+              case (random_range(
+                  0, 2
+              ))
+                0: crc_write_crafted(7'(first), 8'h00, random_range(0, 1), data);
+                1: crc_write_crafted(7'(first), 8'(SPI_MAX + 1), SPI_MAX + 1, data);
+                default: crc_write_crafted(7'(first), 8'(count), count + random_range(1, 2), data);
+              endcase
+            end
+            default: begin
+              // mostly a LEN mismatch; applied when the first data byte is the byte count less
+              // one
+              if (random_range(0, 1) == 0) data[7:0] = 8'(count - 1);
+              spi_crc_without_len++;
+              crc_write_without_len(7'(first), count, data);
+            end
+          endcase
         end
         30: begin
           // the other frame format than the one in force
           spi_crc_bad++;
           if (u_model.crc_en_r) begin
-            if (random_range(0, 1) == 0) u_spi.write_regs(ADDR_IRQ_MASK, 1, 64'($urandom));
-            else u_spi.read_regs(7'(random_range(0, 127)), random_range(1, SPI_MAX), data);
+            if (random_range(0, 1) == 0)
+              u_harness.u_spi.write_regs(ADDR_IRQ_MASK, 1, 64'($urandom));
+            else
+              u_harness.u_spi.read_regs(7'(random_range(0, 127)), random_range(1, SPI_MAX), data);
           end else begin
             if (random_range(0, 1) == 0) crc_write(ADDR_FLAGS2, 1, 64'($urandom), -1, -1);
             else crc_read(7'(random_range(0, 127)), 8'(random_range(1, 3)), random_range(1, 4));
@@ -657,7 +936,7 @@ module tb_top_random;
           end
         end
         default: begin
-          u_spi.read_regs(ADDR_STATUS, random_range(1, 3), data);
+          u_harness.u_spi.read_regs(ADDR_STATUS, random_range(1, 3), data);
         end
       endcase
     end
@@ -685,10 +964,15 @@ module tb_top_random;
   // ---------------------------------------------------------------------------------------------
   // Main sequence and watchdog
   // ---------------------------------------------------------------------------------------------
-  initial begin : p_watchdog
-    wait (cycle >= WATCHDOG_CYCLES);
-    $fatal(1, "tb_top_random: watchdog after %0d cycles", cycle);
-  end
+
+  function automatic string error_kind_text();
+    string text;
+    text = "";
+    for (int index = 0; index < int'(ERR_KINDS); index++) begin
+      text = $sformatf("%s %s=%0d", text, error_kind_e'(index), error_kind_count[index]);
+    end
+    return text;
+  endfunction
 
   task automatic require_event(input string name, input int unsigned count, inout int errors);
     if (count == 0) begin
@@ -704,14 +988,32 @@ module tb_top_random;
     $timeformat(-9, 1, "", 0);
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    u_spi.set_seed(seed);
+    u_harness.u_spi.set_seed(seed);
     running = 1'b1;
-    loop_delay_ns = 200;
     rst_n = 1'b0;
     tx_bit = RECESSIVE;
     tx_enable = 1'b0;
     node_idle_bit = RECESSIVE;
     node_idle_enable = 1'b0;
+    node_abort_on_error = 1'b0;
+    nodes_connected = 1'b0;
+    episodes_error = 0;
+    episodes_error_deferred = 0;
+    foreach (error_kind_count[index]) error_kind_count[index] = 0;
+    error_frames = 0;
+    overload_frames = 0;
+    detected_error_flags = 0;
+    error_traffic_mismatches = 0;
+    error_hs_rises = 0;
+    error_idle_rises = 0;
+    error_commits = 0;
+    error_node_bit_errors = 0;
+    error_episodes_on_bus = 0;
+    hs_after_delimiter = 0;
+    error_episode_clocks = 0;
+    idle_after_delimiter = 0;
+    delimiter_before_hs = 1'b0;
+    delimiter_before_idle = 1'b0;
     episodes_remote = 0;
     episodes_node = 0;
     episodes_collision = 0;
@@ -726,6 +1028,8 @@ module tb_top_random;
     spi_crc_frames = 0;
     spi_crc_bad = 0;
     spi_crc_toggles = 0;
+    spi_crc_crafted = 0;
+    spi_crc_without_len = 0;
     spi_lock_attempts = 0;
     spi_clears = 0;
     spi_new_reads = 0;
@@ -733,6 +1037,16 @@ module tb_top_random;
     u_model.set_scenario("random regression");
     // Random initial state for a few clocks, then reset
     repeat (4) @(negedge clk);
+    // The remote nodes stay off the bus until an error-traffic episode; the errors they detect
+    // are traffic, not failures
+    u_sender.pause_node();
+    u_witness.pause_node();
+    u_sender.engine.report_errors  = 1'b0;
+    u_witness.engine.report_errors = 1'b0;
+    // The remote nodes' clocks run free: their edges reach i_can_rx off the DUT's clock edges,
+    // where model and DUT would race
+    u_harness.guard_dut_rxd();
+    set_loop_delay(200);
     repeat (6) @(negedge clk);
     rst_n = 1'b1;
     fork
@@ -770,6 +1084,8 @@ module tb_top_random;
              spi_lock_attempts);
     $display("SPI clearing writes=%0d reads of the new registers=%0d long-quantum sets=%0d",
              spi_clears, spi_new_reads, spi_long_quantum);
+    $display("SPI CRC writes with a residue of 0 and a LEN that must drop them=%0d %s%0d",
+             spi_crc_crafted, "in the format without LEN=", spi_crc_without_len);
     $display("MODEL commits by mode NORMAL=%0d LISTEN_ONLY=%0d LOOPBACK_INTERNAL=%0d %s%0d",
              u_model.mode_commits[0], u_model.mode_commits[1], u_model.mode_commits[2],
              "LOOPBACK_EXTERNAL=", u_model.mode_commits[3]);
@@ -792,6 +1108,17 @@ module tb_top_random;
              u_model.mode_commits[0], u_model.mode_commits[1], u_model.mode_commits[2],
              u_model.mode_commits[3], u_model.model_loop_records, "crc_errors=",
              u_model.model_crc_errors);
+    $display("FLAG TRAFFIC episodes=%0d received (not internal loopback)=%0d %s%0d by kind%s",
+             episodes_error, error_episodes_on_bus, "deferred on long bits=",
+             episodes_error_deferred, error_kind_text());
+    $display("FLAG TRAFFIC after a delimiter: hard-sync enables=%0d bus idles=%0d, clocks=%0d",
+             hs_after_delimiter, idle_after_delimiter, error_episode_clocks);
+    $display("FLAG TRAFFIC flags detected by the remote nodes=%0d %s%0d %s%0d %s%0d %s%0d",
+             detected_error_flags, "hard-sync enables=", error_hs_rises, "bus idles=",
+             error_idle_rises, "commits=", error_commits, "node bit errors=",
+             error_node_bit_errors);
+    $display("FIGURE tb_top_random error_frames=%0d overload_frames=%0d %s%0d target=0",
+             error_frames, overload_frames, "error_traffic_mismatches=", error_traffic_mismatches);
     require_event("commit", u_model.model_commits, errors);
     require_event("refused set", u_model.model_refusals, errors);
     require_event("dropped SPI frame", u_model.model_drops, errors);
@@ -818,6 +1145,13 @@ module tb_top_random;
     require_event("CLEAR_COUNTERS", u_model.model_clears, errors);
     require_event("snapshot read", u_model.snapshot_reads, errors);
     require_event("commit of a prescaler above 64", u_model.long_quantum_commits, errors);
+    require_event("error frame of a remote node", error_frames, errors);
+    require_event("overload frame of a remote node", overload_frames, errors);
+    require_event("hard-sync enable in error traffic", error_hs_rises, errors);
+    require_event("bus idle in error traffic", error_idle_rises, errors);
+    require_event("error-traffic episode received on the bus", error_episodes_on_bus, errors);
+    require_event("hard-sync enable after a delimiter", hs_after_delimiter, errors);
+    require_event("bus idle after a delimiter", idle_after_delimiter, errors);
     cases = u_model.pin_checks + u_model.read_checks;
     $display("RESULT tb_top_random cases=%0d errors=%0d", cases, errors);
     if (errors == 0) $finish;
@@ -826,13 +1160,13 @@ module tb_top_random;
 
   // Assertions: strobe ordering of the bit interface
   a_points_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) !(tx_point && sample_point))
+  assert property (@(posedge clk) disable iff (!rst_n) !(u_harness.tx_point && u_harness.sample_point))
   else $error("o_tx_point and o_sample_point in one clock");
   a_bit_error_at_sample :
-  assert property (@(posedge clk) disable iff (!rst_n) bit_error |-> sample_point)
+  assert property (@(posedge clk) disable iff (!rst_n) u_harness.bit_error |-> u_harness.sample_point)
   else $error("o_bit_error without o_sample_point");
   a_one_sync_strobe :
-  assert property (@(posedge clk) disable iff (!rst_n) !(hard_sync && resync))
+  assert property (@(posedge clk) disable iff (!rst_n) !(u_harness.hard_sync && u_harness.resync))
   else $error("o_hard_sync and o_resync in one clock");
 
 endmodule
