@@ -26,7 +26,7 @@ TEST_RUNS := $(foreach tb,$(TB),$(foreach s,$(SEED_NAMES),$(BUILD)/test/$(tb)/$(
 VERILATOR_SIM_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
   -Wno-fatal -Wno-lint -Wno-style --build-jobs 2
 
-.PHONY: all lint test elab pnr gatesim tools help clean
+.PHONY: all lint test elab pnr synth_bsp gatesim tools help clean
 .SECONDARY:
 
 all: lint test elab
@@ -38,6 +38,7 @@ help:
 	@echo "make elab   Yosys elaboration: no latch, loop, undriven or multiply driven net"
 	@echo "make lint test elab BLOCK=olive_bsp   one block ($(BLOCKS))"
 	@echo "make pnr    OpenROAD flow on sky130hd (release only)"
+	@echo "make synth_bsp   olive_bsp synthesis and timing before placement (slow corner)"
 	@echo "make gatesim   gate-level checks of the netlist from make pnr (release only)"
 
 define need_tool
@@ -145,6 +146,33 @@ pnr:
 	@test -n "$(PDK_ROOT)" || { echo "FAIL: PDK_ROOT not set"; exit 1; }
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath flow/olive_sync/config.mk) \
 	  WORK_HOME=$(abspath $(BUILD)/pnr) NUM_CORES=$(JOBS)
+
+# olive_bsp alone: the stock flow's synthesis, then timing before placement at the slow corner
+# (data pins only: resets are unbuffered until placement). Work and reports stay in the build folder.
+BSP_SYNTH_DIR = $(abspath $(BUILD)/synth_bsp)
+BSP_NETLIST = $(BSP_SYNTH_DIR)/results/sky130hd/olive_bsp/base/1_2_yosys.v
+BSP_SLOW_LIB = $(PDK_ROOT)/sky130A/libs.ref/sky130_fd_sc_hd/lib/sky130_fd_sc_hd__ss_100C_1v60.lib
+
+synth_bsp:
+	$(call need_tool,openroad)
+	$(call need_tool,sta)
+	@test -n "$(FLOW_HOME)" || { echo "FAIL: FLOW_HOME not set"; exit 1; }
+	@test -n "$(PDK_ROOT)" || { echo "FAIL: PDK_ROOT not set"; exit 1; }
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath flow/olive_bsp/config.mk) \
+	  WORK_HOME=$(BSP_SYNTH_DIR) NUM_CORES=2 synth
+	@test -f $(BSP_NETLIST) || { echo "FAIL: $(BSP_NETLIST) missing"; exit 1; }
+	@printf '%s\n' "read_liberty $(BSP_SLOW_LIB)" "read_verilog $(BSP_NETLIST)" \
+	  "link_design olive_bsp_top" "read_sdc $(abspath constraints/olive_bsp.sdc)" \
+	  "report_checks -path_delay max -format full_clock_expanded -digits 3" \
+	  "report_checks -path_delay max -from [all_registers] -to [all_registers] -digits 3" \
+	  "report_worst_slack -max -digits 3" "report_tns -digits 3" "exit" \
+	  > $(BSP_SYNTH_DIR)/sta_slow.tcl
+	sta -no_splash $(BSP_SYNTH_DIR)/sta_slow.tcl > $(BSP_SYNTH_DIR)/sta_slow.log 2>&1 || \
+	  { tail -20 $(BSP_SYNTH_DIR)/sta_slow.log; echo "FAIL: sta olive_bsp"; exit 1; }
+	@grep -E "^worst slack" $(BSP_SYNTH_DIR)/sta_slow.log || \
+	  { echo "FAIL: no worst slack in $(BSP_SYNTH_DIR)/sta_slow.log"; exit 1; }
+	@grep -E "Chip area|[0-9] cells$$|dfxtp" $(BSP_SYNTH_DIR)/reports/sky130hd/olive_bsp/base/synth_stat.txt \
+	  || { echo "FAIL: no synthesis statistics"; exit 1; }
 
 # Gate-level check of the synthesized netlist (release only, after make pnr): from X in Icarus
 # every output leaves reset known; then the sample-point test and the traffic test (SPI
