@@ -1,0 +1,197 @@
+// System test: random traffic of every format between olive_bsp's host queue and two remote nodes
+// at +1 % and -1 %, 1.0 us round-trip loop delay, 500 kbit/s. Every frame sent reaches every other
+// node; olive_sync's bit errors are exactly the ACK slots and arbitration losses of olive_bsp.
+`timescale 1ns / 1ps
+module tb_sys_traffic;
+  import olive_sync_tb_can_pkg::*;
+
+  localparam string NAME = "tb_sys_traffic";
+  localparam int FRAMES_PER_NODE = 12;
+  localparam int NODES = 3;
+  localparam int BSP_NODE = 0;
+  localparam real REMOTE0_PPM = 10_000.0;
+  localparam real REMOTE1_PPM = -10_000.0;
+  // Every node's own loop (TXD, cable both ways, RXD) is half the round trip, so that the round
+  // trip between any two nodes is 1.0 us
+  localparam real ROUND_TRIP_NS = 1000.0;
+  localparam int LOOP_PIECES = 4;
+  localparam real PIECE_NS = ROUND_TRIP_NS / 2.0 / LOOP_PIECES;
+  localparam real BIT_NS = 2000.0;
+  // Queue gaps: a quarter of the requests come at once, the rest after up to 300 us
+  localparam int GAP_MAX_NS = 300_000;
+  localparam int END_WAIT_BITS = 40;
+  localparam int TRAFFIC_WAIT_BITS = 60_000;
+  localparam longint WATCHDOG_CLOCKS = 8_000_000;
+
+  olive_sys_tb_system #(
+      .NAME           (NAME),
+      .WATCHDOG_CLOCKS(WATCHDOG_CLOCKS)
+  ) u_sys ();
+
+  can_frame remote_queued[2][$];
+  int seed;
+  string outdir;
+
+  task automatic random_gap();
+    if ($urandom_range(3, 0) != 0) #(real'($urandom_range(GAP_MAX_NS, 0)) * 1ns);
+  endtask
+
+  task automatic remote_traffic(input int remote);
+    can_frame frame;
+    for (int k = 0; k < FRAMES_PER_NODE; k++) begin
+      random_gap();
+      frame = u_sys.random_any_frame(remote + 1);
+      remote_queued[remote].push_back(frame.copy());
+      if (remote == 0) u_sys.u_remote0.engine.queue_frame(frame);
+      else u_sys.u_remote1.engine.queue_frame(frame);
+    end
+  endtask
+
+  task automatic bsp_traffic();
+    for (int k = 0; k < FRAMES_PER_NODE; k++) begin
+      random_gap();
+      u_sys.send_request(u_sys.random_any_frame(BSP_NODE));
+    end
+  endtask
+
+  function automatic bit all_sent();
+    return (u_sys.u_remote0.engine.sent.size() == FRAMES_PER_NODE)
+        && (u_sys.u_remote1.engine.sent.size() == FRAMES_PER_NODE)
+        && (u_sys.bsp_sent.size() == FRAMES_PER_NODE);
+  endfunction
+
+  // In order, the frames a node must have received: every frame on the bus another node sent
+  task automatic check_received(input string who, input can_frame received[$]);
+    can_frame expected[$];
+    int mismatches;
+    foreach (u_sys.bus_log.frame[i]) begin
+      if (u_sys.bus_log.sender[i] != who) expected.push_back(u_sys.bus_log.frame[i]);
+    end
+    u_sys.check_value({who, ": frames received"}, received.size(), expected.size());
+    mismatches = 0;
+    for (int i = 0; (i < expected.size()) && (i < received.size()); i++) begin
+      if (!received[i].equals(expected[i])) begin
+        mismatches++;
+        u_sys.fail($sformatf(
+                   "%s: frame %0d received %s, on the bus %s",
+                   who,
+                   i,
+                   received[i].to_string(),
+                   expected[i].to_string()
+                   ));
+      end
+    end
+    u_sys.check_value({who, ": frames received that differ"}, mismatches, 0);
+  endtask
+
+  task automatic check_sent(input string who, input can_frame sent[$], input can_frame queued[$]);
+    u_sys.check_value({who, ": frames sent"}, sent.size(), queued.size());
+    for (int i = 0; (i < sent.size()) && (i < queued.size()); i++) begin
+      u_sys.cases++;
+      if (!sent[i].equals(queued[i])) begin
+        u_sys.fail(
+            $sformatf(
+            "%s: frame %0d sent %s, queued %s", who, i, sent[i].to_string(), queued[i].to_string()
+            ));
+      end
+    end
+  endtask
+
+  initial begin
+    int waited_bits;
+    int frame_errors;
+    int lost_frames;
+    int remote_sent;
+    int delivered;
+    int seen_by_remotes;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
+    void'($urandom(seed));
+    #1;
+    u_sys.u_harness.set_dut_delays(PIECE_NS, PIECE_NS);
+    u_sys.u_harness.set_dut_cable(PIECE_NS);
+    for (int remote = 0; remote < 2; remote++) begin
+      u_sys.u_harness.set_remote_delays(remote, PIECE_NS, PIECE_NS);
+      u_sys.u_harness.set_remote_cable(remote, PIECE_NS);
+    end
+    u_sys.u_harness.guard_dut_rxd();
+    u_sys.u_remote0.set_ppm(REMOTE0_PPM);
+    u_sys.u_remote1.set_ppm(REMOTE1_PPM);
+    u_sys.u_harness.open_trace({outdir, "/", NAME, ".vcd"});
+    u_sys.bring_up(8'(olive_sync_pkg::MODE_NORMAL));
+
+    fork
+      remote_traffic(0);
+      remote_traffic(1);
+      bsp_traffic();
+    join_none
+    waited_bits = 0;
+    while (!all_sent() && (waited_bits < TRAFFIC_WAIT_BITS)) begin
+      #(BIT_NS * 1ns);
+      waited_bits++;
+    end
+    if (!all_sent()) u_sys.fail("traffic did not finish");
+    #(BIT_NS * END_WAIT_BITS * 1ns);
+    u_sys.u_harness.close_trace();
+    if (!u_sys.bus_log.write({outdir, "/", NAME, ".frames"}))
+      u_sys.fail("cannot write frames file");
+
+    check_sent("remote0", u_sys.u_remote0.engine.sent, remote_queued[0]);
+    check_sent("remote1", u_sys.u_remote1.engine.sent, remote_queued[1]);
+    check_sent("olive_bsp", u_sys.bsp_sent, u_sys.bsp_queued);
+    check_received("remote0", u_sys.u_remote0.engine.received);
+    check_received("remote1", u_sys.u_remote1.engine.received);
+    check_received("olive_bsp", u_sys.bsp_received);
+    u_sys.check_value("frames on the bus", u_sys.bus_log.size(), NODES * FRAMES_PER_NODE);
+    u_sys.check_value("olive_bsp statuses SENT", u_sys.status_count[olive_bsp_pkg::TXS_SENT],
+                      FRAMES_PER_NODE);
+    u_sys.check_value("olive_bsp statuses other than SENT",
+                      u_sys.status_count.size() - (u_sys.status_count.exists(olive_bsp_pkg::TXS_SENT
+                      ) ? 1 : 0), 0);
+    u_sys.check_value("olive_bsp FC_TX_SUCCESS", u_sys.fc_count[olive_bsp_pkg::FC_TX_SUCCESS],
+                      FRAMES_PER_NODE);
+    u_sys.check_value("olive_bsp FC_RX_SUCCESS", u_sys.fc_count[olive_bsp_pkg::FC_RX_SUCCESS],
+                      2 * FRAMES_PER_NODE);
+    u_sys.check_value("olive_bsp error events", u_sys.err_events, 0);
+    u_sys.check_value("olive_bsp receive overruns", u_sys.overruns, 0);
+    // olive_sync compares every driven bit; arbitration and ACK masking are the bit-stream
+    // layer's, so each own ACK slot and each lost arbitration is one bit error strobe
+    u_sys.check_value("olive_sync bit errors (own ACK slots and arbitration losses)",
+                      u_sys.sync_bit_errors, u_sys.bsp_sent.size() + u_sys.arb_losses);
+    u_sys.check_value("olive_bsp start-of-frame strobes", u_sys.sof_strobes,
+                      NODES * FRAMES_PER_NODE);
+    u_sys.check_value("olive_bsp end-of-frame strobes", u_sys.eof_strobes, NODES * FRAMES_PER_NODE);
+    u_sys.check_value("remote0 errors", u_sys.u_remote0.engine.error_count, 0);
+    u_sys.check_value("remote1 errors", u_sys.u_remote1.engine.error_count, 0);
+
+    frame_errors = u_sys.err_events + u_sys.u_remote0.engine.error_count
+        + u_sys.u_remote1.engine.error_count;
+    remote_sent = u_sys.u_remote0.engine.sent.size() + u_sys.u_remote1.engine.sent.size();
+    delivered = u_sys.bsp_received.size();
+    seen_by_remotes = 0;
+    foreach (u_sys.bsp_sent[i]) begin
+      foreach (u_sys.u_remote0.engine.received[j]) begin
+        if (u_sys.u_remote0.engine.received[j].equals(u_sys.bsp_sent[i])) seen_by_remotes++;
+      end
+      foreach (u_sys.u_remote1.engine.received[j]) begin
+        if (u_sys.u_remote1.engine.received[j].equals(u_sys.bsp_sent[i])) seen_by_remotes++;
+      end
+    end
+    lost_frames = (3 * FRAMES_PER_NODE - u_sys.bus_log.size()) + (remote_sent - delivered)
+        + (2 * u_sys.bsp_sent.size() - seen_by_remotes) + u_sys.overruns;
+    $display("FIGURE %s frame_errors=%0d (target 0) lost_frames=%0d (target 0)", NAME,
+             frame_errors, lost_frames);
+    $display("FIGURE %s remote_frames_sent=%0d delivered_to_olive_bsp_host=%0d", NAME, remote_sent,
+             delivered);
+    $display("FIGURE %s olive_bsp_frames_sent=%0d seen_by_remotes=%0d of %0d", NAME,
+             u_sys.bsp_sent.size(), seen_by_remotes, 2 * u_sys.bsp_sent.size());
+    $display("FIGURE %s remote_ppm=%0d/%0d round_trip=%0.0f ns arbitration_losses=%0d", NAME,
+             int'(REMOTE0_PPM), int'(REMOTE1_PPM), ROUND_TRIP_NS, u_sys.arb_losses);
+    $display("FIGURE %s remote_limited_resyncs=%0d/%0d", NAME, u_sys.u_remote0.limited_resyncs,
+             u_sys.u_remote1.limited_resyncs);
+    $display("RESULT %s cases=%0d errors=%0d", NAME, u_sys.cases, u_sys.errors);
+    if (u_sys.errors == 0) $finish;
+    else $fatal(1, "%s failed", NAME);
+  end
+
+endmodule
