@@ -20,7 +20,6 @@ module olive_sys_tb_system
   localparam logic [7:0] FLAGS_CLEAR_ALL = 8'h7F;
   localparam int BASE_ID_MAX = 11'h7EF;
   localparam int EXT_ID_BITS = 18;
-  localparam int DLC_MAX = 15;
   localparam string BSP_NAME = "olive_bsp";
 
   logic clk;
@@ -221,9 +220,9 @@ module olive_sys_tb_system
     return frame;
   endfunction
 
-  // A random frame of any format: base or extended, data or remote, DLC 0 .. 15. The two low bits
+  // A random frame of any format: base or extended, data or remote, DLC 0 .. dlc_max. The two low bits
   // of the base identifier name the sender, so two nodes never send the same identifier.
-  function automatic can_frame random_any_frame(input int node);
+  function automatic can_frame random_any_frame(input int node, input int dlc_max);
     bit extended;
     bit remote;
     int base_id;
@@ -235,7 +234,7 @@ module olive_sys_tb_system
     id = extended ? ((base_id << EXT_ID_BITS) | int'($urandom_range((1 << EXT_ID_BITS) - 1, 0))) :
         base_id;
     bytes = {$urandom(), $urandom()};
-    return make_frame(extended, id, remote, int'($urandom_range(DLC_MAX, 0)), bytes);
+    return make_frame(extended, id, remote, int'($urandom_range(dlc_max, 0)), bytes);
   endfunction
 
   // ---------------------------------------------------------------------------------------------

@@ -7,6 +7,7 @@ module tb_sys_traffic;
 
   localparam string NAME = "tb_sys_traffic";
   localparam int FRAMES_PER_NODE = 12;
+  localparam int DLC_MAX = 15;
   localparam int NODES = 3;
   localparam int BSP_NODE = 0;
   localparam real REMOTE0_PPM = 10_000.0;
@@ -40,7 +41,7 @@ module tb_sys_traffic;
     can_frame frame;
     for (int k = 0; k < FRAMES_PER_NODE; k++) begin
       random_gap();
-      frame = u_sys.random_any_frame(remote + 1);
+      frame = u_sys.random_any_frame(remote + 1, DLC_MAX);
       remote_queued[remote].push_back(frame.copy());
       if (remote == 0) u_sys.u_remote0.engine.queue_frame(frame);
       else u_sys.u_remote1.engine.queue_frame(frame);
@@ -50,7 +51,7 @@ module tb_sys_traffic;
   task automatic bsp_traffic();
     for (int k = 0; k < FRAMES_PER_NODE; k++) begin
       random_gap();
-      u_sys.send_request(u_sys.random_any_frame(BSP_NODE));
+      u_sys.send_request(u_sys.random_any_frame(BSP_NODE, DLC_MAX));
     end
   endtask
 
