@@ -1,6 +1,7 @@
 // System harness: olive_sync and olive_bsp wired as an integrator would, olive_sync configured over
 // SPI, on the shared bus with its transceivers and two remote nodes; the host side of olive_bsp
-// (transmit queue, receive with random delays) and monitors of its strobes. Pins only.
+// (transmit queue, receive with random delays), monitors of its strobes, and the bus traces with
+// the trace for the independent decoder. Pins only.
 `timescale 1ns / 1ps
 module olive_sys_tb_system
   import olive_sync_tb_can_pkg::*;
@@ -371,6 +372,190 @@ module olive_sys_tb_system
       end
     end
   end
+
+  // ---------------------------------------------------------------------------------------------
+  // Traces. The harness writes the bus level as it is to <name>_bus.vcd, with every frame in
+  // <name>_bus.frames. sigrok-cli's CAN decoder takes DLC 9 .. 15 as flexible-data-rate lengths
+  // and reads data bytes after a remote frame's DLC, so <name>.vcd, the trace handed to it, holds
+  // the bus recessive over those frames and <name>.frames lists them as comments only. The bench
+  // checks above still check every frame.
+  // ---------------------------------------------------------------------------------------------
+  localparam int BIT_CLOCKS = (1 + olive_sync_pkg::DEFAULT_PROP_SEG
+      + olive_sync_pkg::DEFAULT_PHASE_SEG1 + olive_sync_pkg::DEFAULT_PHASE_SEG2)
+      * olive_sync_pkg::DEFAULT_PRESCALER;
+  localparam real CLOCK_NS = 25.0;
+  localparam real BIT_NS = CLOCK_NS * BIT_CLOCKS;
+  localparam int DECODER_DLC_MAX = 8;
+  // The mask opens within the intermission before the SOF and closes within the EOF: it spans
+  // the stuffed SOF-to-CRC bits, the CRC delimiter and the ACK slot and delimiter at the slowest
+  // node's bit time, plus one bit
+  localparam real MASK_BEFORE_BITS = 1.5;
+  localparam int MASK_TAIL_BITS = 3;
+  localparam real MASK_RATE_MARGIN = 0.02;
+  localparam real MASK_AFTER_BITS = 1.0;
+  localparam string LIMIT_REMOTE_DLC = "remote frame with DLC above 0";
+  localparam string LIMIT_DATA_DLC = "data frame with DLC 9..15";
+
+  realtime line_time[$];
+  logic line_value[$];
+  realtime mask_start[$];
+  realtime mask_end[$];
+  int masked_remote_dlc;
+  int masked_data_dlc;
+
+  always @(u_harness.bus_line) begin
+    line_time.push_back($realtime);
+    line_value.push_back(u_harness.bus_line);
+  end
+
+  // Why sigrok-cli's CAN decoder cannot decode a classic frame, or "" when it can
+  function automatic string decoder_limit(input can_frame frame);
+    if (frame.remote && (frame.dlc != 0)) return LIMIT_REMOTE_DLC;
+    if (!frame.remote && (frame.dlc > DECODER_DLC_MAX)) return LIMIT_DATA_DLC;
+    return "";
+  endfunction
+
+  function automatic realtime frame_span_ns(input can_frame frame);
+    bit bits[$];
+    bit stuffed[$];
+    bit is_stuff[$];
+    int unstuffed_index[$];
+    frame.unstuffed_bits(bits);
+    stuff_bits(bits, stuffed, is_stuff, unstuffed_index);
+    return ((stuffed.size() + MASK_TAIL_BITS) * (1.0 + MASK_RATE_MARGIN) + MASK_AFTER_BITS)
+        * BIT_NS;
+  endfunction
+
+  function automatic bit masked(input realtime at);
+    foreach (mask_start[i]) if ((at >= mask_start[i]) && (at < mask_end[i])) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task automatic collect_masks();
+    mask_start.delete();
+    mask_end.delete();
+    masked_remote_dlc = 0;
+    masked_data_dlc   = 0;
+    foreach (bus_log.frame[i]) begin
+      string limit;
+      limit = decoder_limit(bus_log.frame[i]);
+      if (limit != "") begin
+        mask_start.push_back(bus_log.start_time[i] - MASK_BEFORE_BITS * BIT_NS);
+        mask_end.push_back(bus_log.start_time[i] + frame_span_ns(bus_log.frame[i]));
+        if (limit == LIMIT_REMOTE_DLC) masked_remote_dlc++;
+        else masked_data_dlc++;
+      end
+    end
+    // A mask must not reach into a frame that the decoder is to decode
+    foreach (bus_log.frame[i]) begin
+      if (decoder_limit(bus_log.frame[i]) == "") begin
+        realtime first;
+        realtime last;
+        first = bus_log.start_time[i] - MASK_BEFORE_BITS * BIT_NS;
+        last  = bus_log.start_time[i] + frame_span_ns(bus_log.frame[i]);
+        cases++;
+        foreach (mask_start[j]) begin
+          if ((mask_start[j] < last) && (mask_end[j] > first)) begin
+            fail($sformatf(
+                 "decoder mask %0.0f .. %0.0f ns overlaps frame %s at %0.0f ns",
+                 mask_start[j],
+                 mask_end[j],
+                 bus_log.frame[i].to_string(),
+                 bus_log.start_time[i]
+                 ));
+          end
+        end
+      end
+    end
+  endtask
+
+  // One value per nanosecond, the last level in it; a mask boundary counts as a change. A level
+  // other than 0 or 1 is written as it is, so that the decoder check fails on it.
+  function automatic bit write_decoder_trace(input string path);
+    int fd;
+    realtime event_time[$];
+    longint last_ns;
+    logic last_level;
+    logic level;
+    int line_index;
+    fd = $fopen(path, "w");
+    if (fd == 0) return 1'b0;
+    foreach (line_time[i]) event_time.push_back(line_time[i]);
+    foreach (mask_start[i]) begin
+      event_time.push_back(mask_start[i]);
+      event_time.push_back(mask_end[i]);
+    end
+    event_time.sort();
+    $fdisplay(fd, "$timescale 1ns $end");
+    $fdisplay(fd, "$scope module bus $end");
+    $fdisplay(fd, "$var wire 1 ! can_bus $end");
+    $fdisplay(fd, "$upscope $end");
+    $fdisplay(fd, "$enddefinitions $end");
+    $fdisplay(fd, "#0");
+    $fdisplay(fd, "$dumpvars");
+    $fdisplay(fd, "1!");
+    $fdisplay(fd, "$end");
+    last_ns = 0;
+    last_level = 1'b1;
+    line_index = 0;
+    level = 1'b1;
+    foreach (event_time[i]) begin
+      longint now_ns;
+      logic   out_level;
+      while ((line_index < line_time.size()) && (line_time[line_index] <= event_time[i])) begin
+        level = line_value[line_index];
+        line_index++;
+      end
+      out_level = masked(event_time[i]) ? 1'b1 : level;
+      now_ns = longint'(event_time[i]);
+      if (now_ns < last_ns) now_ns = last_ns;
+      if (out_level !== last_level) begin
+        if (now_ns > last_ns) $fdisplay(fd, "#%0d", now_ns);
+        $fdisplay(fd, "%b!", out_level);
+        last_ns = now_ns;
+        last_level = out_level;
+      end
+    end
+    $fdisplay(fd, "#%0d", longint'($realtime) + 1);
+    $fclose(fd);
+    return 1'b1;
+  endfunction
+
+  // The frames the decoder must find, in bus order; the masked ones as comments with the reason
+  function automatic bit write_decoder_frames(input string path);
+    int fd;
+    fd = $fopen(path, "w");
+    if (fd == 0) return 1'b0;
+    $fdisplay(fd, "# frames on the bus that the decoder can decode, in bus order; the others are");
+    $fdisplay(fd, "# masked recessive in the trace and listed as comments");
+    foreach (bus_log.frame[i]) begin
+      string limit;
+      limit = decoder_limit(bus_log.frame[i]);
+      $fdisplay(fd, "%sframe %s sender=%s sof_ns=%0d",
+                (limit == "") ? "" : {"# masked, ", limit, ": "}, bus_log.frame[i].to_string(),
+                bus_log.sender[i], longint'(bus_log.start_time[i]));
+    end
+    $fclose(fd);
+    return 1'b1;
+  endfunction
+
+  task automatic open_traces(input string outdir);
+    u_harness.open_trace({outdir, "/", NAME, "_bus.vcd"});
+  endtask
+
+  task automatic close_traces(input string outdir);
+    u_harness.close_trace();
+    if (!bus_log.write({outdir, "/", NAME, "_bus.frames"})) fail("cannot write the frames file");
+    collect_masks();
+    if (!write_decoder_trace({outdir, "/", NAME, ".vcd"})) fail("cannot write the decoder trace");
+    if (!write_decoder_frames({outdir, "/", NAME, ".frames"})) begin
+      fail("cannot write the decoder frames file");
+    end
+    $display(
+        "FIGURE %s decoder_masked_frames=%0d of %0d remote_dlc_above_0=%0d data_dlc_9_15=%0d%s",
+        NAME, mask_start.size(), bus_log.size(), masked_remote_dlc, masked_data_dlc,
+        " (sigrok-cli's CAN decoder cannot decode them; the bench checks every frame)");
+  endtask
 
   // Assertions
   a_bsp_outputs_known :

@@ -7,8 +7,7 @@ module tb_sys_offsets;
 
   localparam string NAME = "tb_sys_offsets";
   localparam int FRAMES_PER_NODE = 10;
-  // The decoder check reads classic DLC 9 .. 15 as flexible-data-rate lengths; tb_sys_traffic
-  // keeps them
+  // Lengths of eight bytes at most here; tb_sys_traffic sends DLC 9 .. 15 too
   localparam int DLC_MAX = 8;
   localparam int BSP_NODE = 0;
   localparam int REMOTES = 2;
@@ -204,7 +203,7 @@ module tb_sys_offsets;
     u_sys.u_remote0.set_ppm(REMOTE_PPM[0]);
     u_sys.u_remote1.set_ppm(REMOTE_PPM[1]);
     u_sys.u_remote1.pause_node();
-    u_sys.u_harness.open_trace({outdir, "/", NAME, ".vcd"});
+    u_sys.open_traces(outdir);
     u_sys.bring_up(8'(olive_sync_pkg::MODE_NORMAL));
     wait_remote_integrated(0);
     offset_phase(0);
@@ -213,9 +212,7 @@ module tb_sys_offsets;
     wait_remote_integrated(1);
     offset_phase(1);
     back_to_back();
-    u_sys.u_harness.close_trace();
-    if (!u_sys.bus_log.write({outdir, "/", NAME, ".frames"}))
-      u_sys.fail("cannot write frames file");
+    u_sys.close_traces(outdir);
     u_sys.check_value("olive_bsp error events", u_sys.err_events, 0);
     u_sys.check_value("olive_bsp receive overruns", u_sys.overruns, 0);
     u_sys.check_value("olive_bsp statuses other than SENT",

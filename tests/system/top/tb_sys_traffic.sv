@@ -118,7 +118,7 @@ module tb_sys_traffic;
     u_sys.u_harness.guard_dut_rxd();
     u_sys.u_remote0.set_ppm(REMOTE0_PPM);
     u_sys.u_remote1.set_ppm(REMOTE1_PPM);
-    u_sys.u_harness.open_trace({outdir, "/", NAME, ".vcd"});
+    u_sys.open_traces(outdir);
     u_sys.bring_up(8'(olive_sync_pkg::MODE_NORMAL));
 
     fork
@@ -133,9 +133,7 @@ module tb_sys_traffic;
     end
     if (!all_sent()) u_sys.fail("traffic did not finish");
     #(BIT_NS * END_WAIT_BITS * 1ns);
-    u_sys.u_harness.close_trace();
-    if (!u_sys.bus_log.write({outdir, "/", NAME, ".frames"}))
-      u_sys.fail("cannot write frames file");
+    u_sys.close_traces(outdir);
 
     check_sent("remote0", u_sys.u_remote0.engine.sent, remote_queued[0]);
     check_sent("remote1", u_sys.u_remote1.engine.sent, remote_queued[1]);
