@@ -378,7 +378,8 @@ module olive_sys_tb_system
   // <name>_bus.frames. sigrok-cli's CAN decoder takes DLC 9 .. 15 as flexible-data-rate lengths
   // and reads data bytes after a remote frame's DLC, so <name>.vcd, the trace handed to it, holds
   // the bus recessive over those frames and <name>.frames lists them as comments only. The bench
-  // checks above still check every frame.
+  // checks above still check every frame. Error episodes are held recessive as well: the
+  // decoder has no error frames, and the bench fails on every error itself.
   // ---------------------------------------------------------------------------------------------
   localparam int BIT_CLOCKS = (1 + olive_sync_pkg::DEFAULT_PROP_SEG
       + olive_sync_pkg::DEFAULT_PHASE_SEG1 + olive_sync_pkg::DEFAULT_PHASE_SEG2)
@@ -402,6 +403,25 @@ module olive_sys_tb_system
   realtime mask_end[$];
   int masked_remote_dlc;
   int masked_data_dlc;
+  int masked_episodes;
+  // olive_bsp's error episodes, from the frame's SOF (or the error) to the next bus idle
+  realtime bsp_episode_start[$];
+  realtime bsp_episode_end[$];
+  bit bsp_episode_open;
+
+  initial bsp_episode_open = 1'b0;
+
+  always @(negedge clk) begin
+    if (rst_n === 1'b1) begin
+      if (err_valid && !bsp_episode_open) begin
+        bsp_episode_open = 1'b1;
+        bsp_episode_start.push_back((receiving || transmitting) ? last_sof_time : $realtime);
+      end else if (bsp_episode_open && u_harness.bus_idle) begin
+        bsp_episode_open = 1'b0;
+        bsp_episode_end.push_back($realtime);
+      end
+    end
+  end
 
   always @(u_harness.bus_line) begin
     line_time.push_back($realtime);
@@ -431,11 +451,25 @@ module olive_sys_tb_system
     return 1'b0;
   endfunction
 
+  // Error episodes, which the decoder does not decode either: from before the SOF of the frame
+  // in which the error was found to the end of the error delimiter (or to bus idle)
+  function automatic void add_episodes(input realtime first[$], input realtime last[$]);
+    foreach (first[i]) begin
+      mask_start.push_back(first[i] - MASK_BEFORE_BITS * BIT_NS);
+      mask_end.push_back((i < last.size()) ? last[i] : $realtime);
+      masked_episodes++;
+    end
+  endfunction
+
   task automatic collect_masks();
     mask_start.delete();
     mask_end.delete();
     masked_remote_dlc = 0;
     masked_data_dlc   = 0;
+    masked_episodes   = 0;
+    add_episodes(u_remote0.engine.episode_start, u_remote0.engine.episode_end);
+    add_episodes(u_remote1.engine.episode_start, u_remote1.engine.episode_end);
+    add_episodes(bsp_episode_start, bsp_episode_end);
     foreach (bus_log.frame[i]) begin
       string limit;
       limit = decoder_limit(bus_log.frame[i]);
@@ -553,8 +587,10 @@ module olive_sys_tb_system
     end
     $display(
         "FIGURE %s decoder_masked_frames=%0d of %0d remote_dlc_above_0=%0d data_dlc_9_15=%0d%s",
-        NAME, mask_start.size(), bus_log.size(), masked_remote_dlc, masked_data_dlc,
-        " (sigrok-cli's CAN decoder cannot decode them; the bench checks every frame)");
+        NAME, masked_remote_dlc + masked_data_dlc, bus_log.size(), masked_remote_dlc,
+        masked_data_dlc, " (sigrok-cli's CAN decoder cannot decode them; the bench checks them)");
+    $display("FIGURE %s decoder_masked_error_episodes=%0d (%s)", NAME, masked_episodes,
+             "the decoder has no error frames; the bench counts every error");
   endtask
 
   // Assertions
