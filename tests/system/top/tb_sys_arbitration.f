@@ -1,0 +1,12 @@
+# olive_bsp and two remote nodes contending for the bus with identifiers of a shared prefix
+tests/olive_sync/top/olive_sync_tb_can_pkg.sv
+-f rtl/olive_sync/olive_sync.f
+-f rtl/olive_bsp/olive_bsp.f
+tests/olive_sync/common/olive_sync_tb_spi_master.sv
+tests/olive_sync/top/olive_sync_tb_transceiver.sv
+tests/olive_sync/top/olive_sync_tb_bus.sv
+tests/olive_sync/top/olive_sync_tb_bitstream.sv
+tests/olive_sync/top/olive_sync_tb_harness.sv
+tests/olive_sync/top/olive_sync_tb_remote_node.sv
+tests/system/top/olive_sys_tb_system.sv
+# sigrok
