@@ -30,7 +30,12 @@ section 5.1). Hence the default sample point at 81.25 %, a PROP_SEG that covers 
 and phase error measured at clock rather than quantum resolution.
 
 It does no bit stuffing, CRC, framing or error counting. Those belong to a bit-stream layer that
-sits on the bit interface (`Bit interface`_); companion blocks of later releases provide it.
+sits on the bit interface (`Bit interface`_); companion blocks provide it, each with its own
+specification (the first is olive_bsp, the CAN bit-stream processor).
+
+This text specifies olive_sync release 1.0: every feature below is in the RTL and tested at the
+top level, and the release checks of `Verification and sign-off`_ pass. From 1.0 on olive_sync
+changes by fixes only; new function goes into companion blocks.
 
 ::
 
