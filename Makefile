@@ -177,3 +177,37 @@ gatesim:
 
 clean:
 	rm -rf $(BUILD)
+
+# Mutation testing: the deliberate one-line faults of the mutant table, each applied to a copy of
+# rtl/ in the build folder and run against its named bench and seed with the flags above. The
+# unmutated bench and seed run first; a mutant counts as killed only against a passing baseline.
+MUTANT_DIR := tests/olive_sync/mutants
+MUTANT_TABLE := $(MUTANT_DIR)/mutants.tsv
+MUTANT_RUNNER := $(MUTANT_DIR)/run_mutants.sh
+MUTANT_JOBS ?= 4
+MUTANT_TIMEOUT ?= 600
+# id:bench:seed of every row
+MUTANT_ROWS := $(shell awk -F'\t' '!/^\#/ && $$1 != "id" {print $$1 ":" $$7 ":" $$8}' $(MUTANT_TABLE))
+mutant_field = $(word $(2),$(subst :, ,$(1)))
+MUTANT_RESULTS := $(foreach r,$(MUTANT_ROWS),$(BUILD)/mutants/$(call mutant_field,$(r),1).result)
+MUTANT_BASELINES := $(sort $(foreach r,$(MUTANT_ROWS),\
+  $(BUILD)/test/$(call mutant_field,$(r),2)/$(call mutant_field,$(r),3).result))
+
+define mutant_rule
+$(BUILD)/mutants/$(1).run: $(MUTANT_TABLE) $(MUTANT_RUNNER) $(wildcard rtl/olive_sync/*.sv)
+	@VERILATOR_SIM_FLAGS="$(VERILATOR_SIM_FLAGS)" SEED_NAMES="$(SEED_NAMES)" \
+	  MUTANT_TIMEOUT=$(MUTANT_TIMEOUT) bash $(MUTANT_RUNNER) run $(1) $(BUILD)
+
+$(BUILD)/mutants/$(1).result: $(BUILD)/mutants/$(1).run $(BUILD)/test/$(2)/$(3).result
+	@bash $(MUTANT_RUNNER) judge $(1) $(BUILD)
+
+endef
+$(foreach r,$(MUTANT_ROWS),$(eval $(call mutant_rule,$(call mutant_field,$(r),1),$(call mutant_field,$(r),2),$(call mutant_field,$(r),3))))
+
+.PHONY: mutants
+mutants: tools
+	$(call need_tool,python3)
+	@test -n "$(MUTANT_ROWS)" || { echo "FAIL: no mutant in $(MUTANT_TABLE)"; exit 1; }
+	@rm -f $(MUTANT_RESULTS) $(MUTANT_RESULTS:.result=.run) $(MUTANT_BASELINES)
+	@$(MAKE) --no-print-directory -j$(MUTANT_JOBS) -k $(MUTANT_RESULTS) || true
+	@bash $(MUTANT_RUNNER) summary $(BUILD)
