@@ -37,7 +37,9 @@ run_one() {
   row=$(row_of "$id")
   [ -n "$row" ] || { echo "FAIL: mutant $id not in $table"; exit 1; }
   IFS=$'\t' read -r _ file line old new control tb seed_name expected _ <<<"$row"
-  out=$build/mutants/$id
+  mkdir -p "$build/mutants"
+  # Absolute: the bench runs in the copy and writes its traces to +outdir
+  out=$(cd "$build/mutants" && pwd)/$id
   run_result=$build/mutants/$id.run
   rm -rf "$out" "$run_result"
   mkdir -p "$out/src"
@@ -78,19 +80,18 @@ EOF
   if [ $rc -eq 0 ] && [ $sigrok = ok ] && echo "$result_line" | grep -qE "cases=[1-9][0-9]* errors=0$"; then
     verdict SURVIVED "${result_line#RESULT $tb }"
   fi
-  # A kill needs a reason: a check, an assertion or the watchdog
-  if grep -qiE "^(\[[0-9]+\] )?%(Error|Fatal).*watchdog" "$log"; then
-    verdict KILLED "watchdog: $(grep -m1 -iE "%(Error|Fatal).*watchdog" "$log" | cut -c1-120)"
-  fi
-  if grep -qE "%Error: rtl/olive_sync/" "$log"; then
-    verdict KILLED "assertion: $(grep -m1 -E "%Error: rtl/olive_sync/" "$log" | cut -c1-120)"
-  fi
+  # A kill needs a reason: the watchdog, an RTL assertion, or a check of the bench
+  local first
+  first=$(grep -m1 -iE "%(Error|Fatal): .*watchdog" "$log")
+  [ -n "$first" ] && verdict KILLED "watchdog: ${first:0:140}"
+  first=$(grep -E "%Error: olive_sync_[a-z0-9_]+\.sv:[0-9]+: Assertion failed" "$log" |
+    grep -v -m1 "olive_sync_tb_")
+  [ -n "$first" ] && verdict KILLED "assertion: ${first:0:160}"
   if echo "$result_line" | grep -qE "errors=[1-9]"; then
     verdict KILLED "check: ${result_line#RESULT $tb }"
   fi
-  if grep -qE "%(Error|Fatal): tests/" "$log"; then
-    verdict KILLED "check: $(grep -m1 -E "%(Error|Fatal): tests/" "$log" | cut -c1-120)"
-  fi
+  first=$(grep -m1 -E "%(Error|Fatal): (tb_|olive_sync_tb_)[a-z0-9_]+\.sv:" "$log")
+  [ -n "$first" ] && verdict KILLED "check: ${first:0:140}"
   [ $sigrok = failed ] && verdict KILLED "check: sigrok decode of the bus disagrees"
   verdict NO-VERDICT "exit code $rc without a check, assertion or watchdog message (not a kill)"
 }
