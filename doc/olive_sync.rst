@@ -967,6 +967,61 @@ How they are met:
 * Loop delay: the remote's bit must reach this node's sample point, SP = 1625 ns after the bit
   start; PROP_SEG is 1000 ns and PHASE_SEG1 adds 500 ns of margin.
 
+Verification and sign-off
+=========================
+
+Release 1.0 passes six make targets (``make lint test elab coverage formal mutants``, the test
+command of CI) and the layout step ``make pnr`` with ``make gatesim``:
+
+======================  ================================================================================
+target                  what it checks
+======================  ================================================================================
+``lint``                Verilator ``-Wall``, slang and Verible's format check, every waiver with its reason
+``test``                self-checking unit and top-level tests on the named seeds, assertions on, random
+                        initial state, reset in operation, bad input; each target printed as a figure
+``elab``                Yosys: no latch, combinational loop, undriven or multiply driven net
+``coverage``            90 % of lines and branches, every exclusion with its reason, every cover point of
+                        the `Test plan`_
+``formal``              the properties below, proved by SymbiYosys in prove mode
+``mutants``             30 one-line RTL faults drawn once with ``shuf`` across the units, each applied to a
+                        copy and killed by its named test (``tests/olive_sync/mutants/mutants.tsv``)
+``pnr``, ``gatesim``    the stock OpenROAD flow on sky130hd at the slow and fast corners, and the netlist
+                        in Icarus from unknown state and in two top-level tests
+======================  ================================================================================
+
+Formal properties (harnesses in ``tests/olive_sync/formal/``; each property is also concurrent SVA
+at the end of its module and runs in every Verilator test):
+
+====================================  ==========================================================
+property                              statement
+====================================  ==========================================================
+position_within_bit                   the position never passes the bit end
+position_within_longest_bit           the position never passes 16 574, the last clock of the
+                                      longest legal bit, whatever the derived set holds
+position_beyond_longest_ends          a position beyond 16 574 is followed by position 0
+tx_sample_alternate                   exactly one sample point between two transmit points
+correction_within_sjw                 outside a hard sync a correction never exceeds SJW x P clocks
+one_sync_per_interval                 at most one synchronization per sample-point interval
+transmitter_rule                      no resync on an edge the node itself drove dominant
+tx_dominant_bounded                   the transmit level is never dominant for more than
+                                      DOM_TIMEOUT_CLKS + 1 clocks
+holds_keep_pin_recessive              FAIL_SILENT, LISTEN_ONLY and LOOPBACK_INTERNAL keep
+                                      ``o_can_tx`` recessive
+active_changes_at_commit              the active set changes only at an accepted commit at an idle
+                                      bit end
+refused_set_never_active              a set with SJW > PHASE_SEG2 (or any illegal field) never
+                                      becomes active
+run_set_changes_at_commit_or_fault    the set in use changes only at a commit, or to the default
+                                      set while fail-silent
+bad_frame_changes_nothing             a truncated, bad-CRC, wrong-LEN or over-long write frame
+                                      changes no register
+====================================  ==========================================================
+
+The proofs are unit by unit (bit-timing core, transmit control, configuration transfer, SPI slave
+with the register file), each unit's proved rules taken as assumptions where they are another
+unit's inputs; the harnesses limit PRESCALER to 1 .. 3 and DOM_TIMEOUT_CLKS to 16, as their file
+headers state.
+
 Known limits
 ============
 
