@@ -42,6 +42,7 @@ help:
 	@echo "make synth_bsp   olive_bsp synthesis and timing before placement (slow corner)"
 	@echo "make gatesim   gate-level checks of the netlist from make pnr (release only)"
 	@echo "make formal   SymbiYosys proofs of the control properties, one task per property"
+	@echo "make mutants   the 30 planted RTL faults of the mutant table, each against its test"
 
 define need_tool
 	@command -v $(1) >/dev/null 2>&1 || { echo "FAIL: $(1) not found"; exit 1; }
