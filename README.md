@@ -55,6 +55,12 @@ Test command (what CI runs, in `.ci/run`):
 
     make lint test elab coverage formal mutants
 
+CI aims at half an hour on the 8-core build machine. Not yet timed on an idle machine: in a clean
+clone with other builds and a layout running beside it (load 10 to 16), lint, test and elab took
+about 24 minutes, most of it the Verilator builds of the 43 benches; `make coverage` builds the 27
+olive_sync benches a second time and `make mutants` builds one copy per mutant, so those two are
+the long targets.
+
 - `make lint`: Verilator `--lint-only -Wall` and slang on each block's top, Verible's format check
   on every `.sv` file of both blocks and the system benches.
 - `make test`: every unit, top-level and system test of both blocks, with assertions on and
@@ -128,11 +134,22 @@ this revision):
 
 - `make coverage`: being measured on this revision.
 
-- `make formal`: 13 of 13 properties proved (list in `tests/olive_sync/formal/README.rst` and in the specification).
+- `make formal`: 13 of 13 properties proved in prove mode (k-induction or pdr; list in the
+  specification and in `tests/olive_sync/formal/README.rst`), about a minute on 4 jobs.
 
-- `make mutants`: being measured on this revision.
+- `make mutants`: 30 of 30 killed (15 in control logic; by RTL assertions, bench checks and, once,
+  the bench's cycle watchdog), none proved equivalent, none waived; one survivor of
+  the first run (the SPI busy input of the commit logic left open) got the new test
+  `tb_mut_top_commit_busy`. Measured on the release RTL less two in-place lines of seg_fsm (the
+  bounded corrections), whose table lines all still match; every mutant runs on seed amber.
 
-Layout: `make pnr` is being rerun on this revision.
+Layout on sky130hd with the stock OpenROAD flow (`make pnr`, run on this RTL with this
+`config.mk`; not part of CI): every net routed, 0 router DRC and 0 antenna violations (the flow's
+antenna repair added 5 diodes), worst setup slack +12.44 ns at the slow corner (ss, 100 C,
+1.60 V) for the 25 ns clock with 5 ns delays on every port, worst hold slack +0.13 ns at the fast
+corner (ff, -40 C, 1.95 V), 0 setup and 0 hold violations; 8 804 cells after synthesis, 13 044
+instances with fill and tap cells at 37 % utilization. No path comes within 20 % of the clock.
+GATESIM_LINE
 
 olive_bsp figures (in development):
 
