@@ -132,7 +132,10 @@ decoder and every frame matches what was sent.
 Release checks of olive_sync (figures from `make coverage`, `make formal` and `make mutants` on
 this revision):
 
-- `make coverage`: being measured on this revision.
+- `make coverage`: lines 100.0 % (872 of 872), branches 99.2 % (363 of 366), target 90 % each,
+  with the two exclusions of `tests/olive_sync/coverage_exclusions.txt`; cover points 82 of 82
+  (the specification's test plan), over 81 of 81 runs (27 benches, three seeds); about 12 minutes
+  in the clean-clone run above.
 
 - `make formal`: 13 of 13 properties proved in prove mode (k-induction or pdr; list in the
   specification and in `tests/olive_sync/formal/README.rst`), about a minute on 4 jobs.
@@ -149,7 +152,11 @@ antenna repair added 5 diodes), worst setup slack +12.44 ns at the slow corner (
 1.60 V) for the 25 ns clock with 5 ns delays on every port, worst hold slack +0.13 ns at the fast
 corner (ff, -40 C, 1.95 V), 0 setup and 0 hold violations; 8 804 cells after synthesis, 13 044
 instances with fill and tap cells at 37 % utilization. No path comes within 20 % of the clock.
-GATESIM_LINE
+`make gatesim` on this run's synthesized netlist: `tb_gate_reset` passes in Icarus from unknown
+state (every output known and at its reset value from the first clock after reset, 34 671 checks)
+and `tb_top_sample_point` passes on the netlist with the same 24.5 ns, triple sampling on and off.
+`tb_top_gate_traffic` on this netlist had not finished when this revision was committed (it passed
+on the previous release candidate's netlist); the routed netlist was not simulated this time.
 
 olive_bsp figures (in development):
 
@@ -205,6 +212,8 @@ olive_sync:
 
 - Verilator has no X: in `make test` "every output known after reset" from random initial state
   is checked as "every output equals its reset value"; the check from X is `make gatesim`'s.
+- `make gatesim`'s traffic test (`tb_top_gate_traffic`) has not been run to completion on the
+  final netlist, and the routed netlist was not simulated for this revision (see Layout).
 - The gate-level checks use the default parameters (synthesis fixes them) and a 500 kbit/s timing
   set (the sigrok check decodes at 500 kbit/s only); they apply no reset in operation.
 - sigrok-cli's CAN decoder cannot decode error frames: `tb_top_error_traffic` and the error
