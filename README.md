@@ -55,11 +55,12 @@ Test command (what CI runs, in `.ci/run`):
 
     make lint test elab coverage formal mutants
 
-CI aims at half an hour on the 8-core build machine. Not yet timed on an idle machine: in a clean
-clone with other builds and a layout running beside it (load 10 to 16), lint, test and elab took
-about 24 minutes, most of it the Verilator builds of the 43 benches; `make coverage` builds the 27
-olive_sync benches a second time and `make mutants` builds one copy per mutant, so those two are
-the long targets.
+CI aims at half an hour on the 8-core build machine and has not met it yet: a clean-clone run of
+`.ci/run` with an empty HOME took 41 minutes, with a layout and gate-level simulation running
+beside it (load 10 to 16); an idle machine was not timed. Lint, test and elab took about 24 of
+those minutes, most of it the Verilator builds of the 43 benches; `make coverage` (about 12
+minutes) builds the 27 olive_sync benches a second time and `make mutants` builds one copy of
+the design per mutant, so those are the long targets.
 
 - `make lint`: Verilator `--lint-only -Wall` and slang on each block's top, Verible's format check
   on every `.sv` file of both blocks and the system benches.
@@ -140,11 +141,10 @@ this revision):
 - `make formal`: 13 of 13 properties proved in prove mode (k-induction or pdr; list in the
   specification and in `tests/olive_sync/formal/README.rst`), about a minute on 4 jobs.
 
-- `make mutants`: 30 of 30 killed (15 in control logic; by RTL assertions, bench checks and, once,
-  the bench's cycle watchdog), none proved equivalent, none waived; one survivor of
-  the first run (the SPI busy input of the commit logic left open) got the new test
-  `tb_mut_top_commit_busy`. Measured on the release RTL less two in-place lines of seg_fsm (the
-  bounded corrections), whose table lines all still match; every mutant runs on seed amber.
+- `make mutants`: 30 of 30 killed on this revision (15 in control logic; by RTL assertions, bench
+  checks and, once, the bench's cycle watchdog), none proved equivalent, none waived; the one
+  survivor of the first run (the SPI busy input of the commit logic left open) got the new test
+  `tb_mut_top_commit_busy`. Every mutant runs on seed amber.
 
 Layout on sky130hd with the stock OpenROAD flow (`make pnr`, run on this RTL with this
 `config.mk`; not part of CI): every net routed, 0 router DRC and 0 antenna violations (the flow's
