@@ -130,6 +130,7 @@ module olive_bsp_proto
   logic                      mismatch;
   logic                      in_frame;
   logic                      in_arbitration;
+  logic                      stuff_in_arbitration;
   logic                      frame_bit;
   logic                      attempt;
   logic                      may_transmit;
@@ -178,6 +179,9 @@ module olive_bsp_proto
   assign in_frame = (field_r >= FLD_SOF) && (field_r <= FLD_EOF);
   assign in_arbitration = (field_r == FLD_ID_A) || (field_r == FLD_SRR_RTR) ||
       (field_r == FLD_IDE) || (field_r == FLD_ID_B) || (field_r == FLD_RTR);
+  // A stuff bit lies before the RTR bit when the next frame bit is an identifier, SRR or RTR bit.
+  // A recessive stuff bit in front of IDE exists only in a base frame, after its RTR bit.
+  assign stuff_in_arbitration = in_arbitration && (field_r != FLD_IDE);
   assign frame_bit = in_frame && !i_stuff_bit;
   assign attempt = role_tx_r && in_frame;
   assign may_transmit = !i_bus_off && !i_listen_only;
@@ -195,10 +199,10 @@ module olive_bsp_proto
        !(role_tx_r && i_error_passive)) || ((field_r == FLD_SUSPEND) && (index_r == SUSPEND_LAST)));
 
   // Frame errors. Recessive sent and dominant sampled is arbitration loss on an arbitration bit,
-  // normal in the transmitter's ACK slot, and a stuff error on a stuff bit before an arbitration bit.
+  // normal in the transmitter's ACK slot, and a stuff error on a stuff bit before the RTR bit.
   assign loss = attempt && !i_stuff_bit && in_arbitration && tx_enable_r && sent_recessive &&
       sampled_dominant;
-  assign arb_stuff_error = attempt && i_stuff_bit && in_arbitration && tx_enable_r &&
+  assign arb_stuff_error = attempt && i_stuff_bit && stuff_in_arbitration && tx_enable_r &&
       sent_recessive && sampled_dominant;
   assign ack_masked = role_tx_r && (field_r == FLD_ACK_SLOT) && !i_stuff_bit && sent_recessive;
   assign bit_error = in_frame && mismatch && !loss && !arb_stuff_error && !ack_masked;
