@@ -108,7 +108,7 @@ every test figure is printed as a `FIGURE` line by `make test`):
 |---|---|---|
 | on a clean bus, the sample point lands within one 25 ns clock of quantum 13 | 24.5 ns at most after the end of quantum 13 (1625 ns after the bus edge at the pins), for the default timing and three other sets; the spread is the synchronizer's one-clock sampling of the bus edge. With triple sampling on: the same 24.5 ns, and each of the three samples 24.5 ns after its quantum boundary | `make test`, `tb_top_sample_point` |
 | no sampling errors on frames from a remote node at +/-1 % bit rate | 0 errors, worst-case stuffing and random data; largest phase error 375 ns (15 clocks, = SJW), no resync limited by SJW; the same with triple sampling on; sigrok 132 of 132 frames a seed | `make test`, `tb_top_rate_offset` |
-| no arbitration disagreement with a round-trip loop delay up to 1.0 us | none at any of 0 .. 1000 ns in 50 ns steps; the sweep continued in 50 ns steps finds the first disagreement at 1400 ns: margin 1350 ns | `make test`, `tb_top_loop_delay` |
+| no arbitration disagreement with a round-trip loop delay up to 1.0 us | none at any of 0 .. 1000 ns in 50 ns steps; largest round trip without a disagreement 1350 ns (350 ns above the 1.0 us target); first disagreement at 1400 ns | `make test`, `tb_top_loop_delay` |
 | sky130hd at 40 MHz, slow and fast corners | see Layout below | `make pnr` |
 
 Further olive_sync figures:
@@ -219,9 +219,12 @@ olive_sync:
 - sigrok-cli's CAN decoder cannot decode error frames: `tb_top_error_traffic` and the error
   traffic of `tb_top_random` are checked at the bit level by the reference model, and sigrok sees a
   trace with the error-terminated frames and flags masked recessive.
-- Noise pulses within one quantum after an edge are excluded from `tb_top_worst_case`: such a
-  glitch moves the sample point by up to a quantum (specification, receive path), measured by
-  `tb_top_glitch`.
+- The requirement "Glitches shorter than one quantum never move the sample point" holds only for
+  glitches more than a quantum away from an edge: a glitch within one quantum after an edge moves
+  the sample point by up to one quantum (largest measured 5 clocks, `tb_top_glitch`). Such a glitch
+  gives the same waveform as a glitch just before a later edge, which must leave the sample point
+  alone, so no filter can meet both. `tb_top_worst_case` therefore injects its noise pulses away
+  from edges.
 - The reference model of `tb_top_random` and `tb_top_corners` injects no configuration upsets;
   FAIL_SILENT and CONFIG_FAULT are covered by `tb_cfg`, `tb_cfg_upset` and `tb_top_integrity`.
 - The synchronizer's first-stage assertion fires if a testbench changes an asynchronous input
