@@ -69,6 +69,13 @@ signal               used for   meaning here
 ``o_tx_enable``      out        this node drives the bit (the engine compares it with the bus)
 ===================  =========  ==============================================================
 
+``o_tx_enable`` is 1 only for a transmitter's bits of its own frame, stuff bits included, from SOF
+(from ID-28 when it joins at a sampled SOF) to the last EOF bit or until an error, an arbitration
+loss or bus-off ends the frame; for a receiver's ACK bit; and for the bits of an own active error
+or overload flag. It is 0 in every other bit (a receiver's other bits, passive flags, wait,
+delimiters, intermission, suspend, idle, integration and bus-off) and in every bit in listen-only.
+The bit already loaded when ``i_bus_off`` rises is still sent (see `Bus-off`_).
+
 The engine's hard-sync strobe and bus-idle level are not inputs: start of frame and bus
 integration are defined on sampled bits (ISO 11898-1, bus integration and start of frame), and the
 block counts them itself.
@@ -145,10 +152,10 @@ port                    dir  width  reset  kind    meaning
 ``o_error_frame``       out  1      0      level   error or overload frame in progress
 ======================  ===  =====  =====  ======  =================================================
 
-Captures (``o_arb_lost_pos``, ``o_err_*``) and ``o_tx_status`` hold their last value until the next
-strobe. Mode inputs are read in every step; change them only while ``o_idle`` is high or
-``o_integrated`` is low (a change inside a frame takes effect at the next step, which is defined but
-not tested).
+Captures (``o_arb_lost_pos``, ``o_err_*``), ``o_fc_kind`` and ``o_tx_status`` hold their last value
+until the next strobe. Mode inputs are read in every step; change them only while ``o_idle`` is
+high or ``o_integrated`` is low (a change inside a frame takes effect at the next step, which is
+defined but not tested).
 
 Frame record
 ============
@@ -383,8 +390,12 @@ bits; a dominant bit there is SOF of another node and the node is its receiver. 
 Error detection
 ---------------
 
-Priority in one step: the arbitration stuff case below is ``ERR_STUFF``; otherwise a bit error
-wins over a stuff or form error of the same bit. Error at bit k, flag from bit k+1, except CRC.
+Priority in one step: a transmitter's stuff bit before the RTR bit, sent recessive and sampled
+dominant (the arbitration stuff case below), is ``ERR_STUFF``; otherwise a bit error wins over a
+stuff or form error of the same bit. The stuff bit in front of a base frame's IDE lies after the RTR
+bit (IDE is in the control field), so it is not the arbitration stuff case. (In the extended format
+the bit before IDE is SRR, recessive, so a stuff bit there is dominant.) Error at bit k, flag from
+bit k+1, except CRC.
 
 =========================================  =========================================  ===========
 current bit                                condition                                  kind
@@ -394,8 +405,11 @@ any bit sent with enable 1                 sampled differs from sent, except the
 arbitration bit, sent recessive            sampled dominant: loss, not an error       --
 ``FLD_ACK_SLOT``, transmitter              sampled dominant: normal                   --
 stuff bit                                  sampled equals the previous bit            ``ERR_STUFF``
-stuff bit followed by an arbitration bit   transmitter sent recessive, sampled        ``ERR_STUFF``
-(position field is an arbitration field)   dominant (no transmit-error event)
+stuff bit before the RTR bit               position field ``FLD_ID_A``,               ``ERR_STUFF``
+                                           ``FLD_SRR_RTR``, ``FLD_ID_B`` or
+                                           ``FLD_RTR``; transmitter sent recessive,
+                                           sampled dominant (no transmit-error
+                                           event)
 ``FLD_CRC_DELIM``, ``FLD_ACK_DELIM``,      sampled dominant (receiver; a              ``ERR_FORM``
 ``FLD_EOF`` index 0..5                     transmitter has a bit error)
 ``FLD_EOF`` index 6                        transmitter: sampled dominant              ``ERR_BIT``
@@ -411,6 +425,14 @@ A form error and a non-zero remainder at the CRC delimiter give ``ERR_FORM`` (fl
 slot). Receivers' SRR, R1 and R0 are never errors. A receiver that sends its dominant ACK and
 samples recessive has a bit error. Listen-only sends nothing with enable 1, so it finds no bit
 errors.
+
+Example, the transmitter of a base data frame, ID ``010``, DLC 1. Bits sent: SOF 0, ID-28 .. ID-25
+``0000``, stuff bit 1, ID-24 .. ID-18 ``0010000``, RTR 0. ID-21 .. ID-18 and RTR are five dominant
+bits, so the next bit is a recessive stuff bit in front of IDE (position ``FLD_IDE`` index 0).
+Sampled dominant, it is ``ERR_BIT`` with ``o_err_tx`` 1, ``o_err_field`` ``FLD_IDE``,
+``o_err_index`` 0, and ``FC_TX_ERROR``. The recessive stuff bit after ID-25 (position ``FLD_ID_A``
+index 4) sampled dominant is the arbitration stuff case: ``ERR_STUFF`` with ``o_err_tx`` 1,
+``o_err_field`` ``FLD_ID_A``, ``o_err_index`` 4, and no event.
 
 On every error: ``o_frame_clear`` (stuff monitor stops), the error-code capture (kind, direction =
 role, position field and index of the current bit), ``o_tx_error`` if it ends an attempt of this
@@ -493,8 +515,11 @@ Exceptions (ISO 11898-1, fault confinement):
 * Error-passive transmitter, ACK error: no event at the ACK slot. ``FC_TX_ERROR`` is issued in the
   step of the first dominant bit sampled during its passive error flag; if the flag completes
   without one, no event.
-* Stuff error of a recessive stuff bit sent and sampled dominant before an arbitration bit
-  (`Error detection`_): no event.
+* Stuff error of a transmitter's stuff bit before the RTR bit (position field ``FLD_ID_A``,
+  ``FLD_SRR_RTR``, ``FLD_ID_B`` or ``FLD_RTR``), sent recessive and sampled dominant
+  (`Error detection`_): ``ERR_STUFF``, no event. The stuff bit in front of a base frame's IDE lies
+  after the RTR bit and is not exempt: sent recessive and sampled dominant it is ``ERR_BIT`` with
+  ``FC_TX_ERROR``.
 
 Two events in one bit. The rules as applied here never give two in one step: an error detection
 gives one event and starts a flag; the flag-bit error replaces the +1 of detection; the deferred
@@ -850,8 +875,10 @@ Known limits
 * The bit loaded before ``i_bus_off`` rises is still sent (one bit of an error flag at most).
 * Mode inputs changed inside a frame act from the next step; only changes while idle are tested.
 * The block never requests an overload frame of its own (no receiver-side delay is needed).
-* A stuff error of a recessive stuff bit sampled dominant before an arbitration bit is reported as
-  ``ERR_STUFF`` (ISO 11898-1 names it so in its fault-confinement exception), not as a bit error.
+* A transmitter's recessive stuff bit sampled dominant before the RTR bit (position field
+  ``FLD_ID_A``, ``FLD_SRR_RTR``, ``FLD_ID_B`` or ``FLD_RTR``) is reported as ``ERR_STUFF`` (ISO
+  11898-1 names it so in its fault-confinement exception), not as a bit error; the stuff bit in
+  front of a base frame's IDE follows the RTR bit and is a bit error.
 * The ``i_bit_error`` cross-check assumes that the bit engine drives what the block sends: it does
   not hold while the engine's transmit dominant timeout has released the bus, or when the engine's
   mode and the block's mode inputs disagree.
