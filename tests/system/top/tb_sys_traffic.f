@@ -1,4 +1,5 @@
-# olive_sync and olive_bsp on one bus with two remote nodes at +1 % and -1 %, 1.0 us loop delay
+# olive_sync and olive_bsp on one bus with two remote nodes at offsets chosen by seed (+1 % and 0,
+# -1 % and 0, +0.6 % and -0.6 %), 1.0 us loop delay
 tests/olive_sync/top/olive_sync_tb_can_pkg.sv
 -f rtl/olive_sync/olive_sync.f
 -f rtl/olive_bsp/olive_bsp.f

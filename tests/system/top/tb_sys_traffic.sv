@@ -1,6 +1,10 @@
-// System test: random traffic of every format between olive_bsp's host queue and two remote nodes
-// at +1 % and -1 %, 1.0 us round-trip loop delay, 500 kbit/s. Every frame sent reaches every other
-// node; olive_sync's bit errors are exactly the ACK slots and arbitration losses of olive_bsp.
+// System test: random traffic of every format between olive_bsp's host queue and two remote nodes,
+// 1.0 us round-trip loop delay, 500 kbit/s. olive_sync runs at the nominal clock; each named seed
+// sets the two remotes' offsets from a table: amber +1 % and 0 %, basalt -1 % and 0 %, cobalt
+// +0.6 % and -0.6 %: each remote within +/-1 % of olive_sync, the two remotes within 1.46 % of
+// each other, the oscillator tolerance of a pair of nodes with the default timing. Every frame sent
+// reaches every other node; olive_sync's bit errors are exactly the ACK slots and arbitration
+// losses of olive_bsp.
 `timescale 1ns / 1ps
 module tb_sys_traffic;
   import olive_sync_tb_can_pkg::*;
@@ -10,8 +14,34 @@ module tb_sys_traffic;
   localparam int DLC_MAX = 15;
   localparam int NODES = 3;
   localparam int BSP_NODE = 0;
-  localparam real REMOTE0_PPM = 10_000.0;
-  localparam real REMOTE1_PPM = -10_000.0;
+  localparam int REMOTES = 2;
+  // Requirement: a remote node off by up to +/-1 % from this node
+  localparam real REMOTE_PPM_MAX = 10_000.0;
+  // ISO 11898-1, bit timing, oscillator tolerance of one node against the nominal clock: the
+  // smaller of min(PHASE_SEG1, PHASE_SEG2) / (2 x (13 x bit quanta - PHASE_SEG2)) and
+  // SJW / (20 x bit quanta); two nodes may differ by twice that (about 14 634 ppm for the default
+  // timing, whose second term is the larger)
+  localparam int BIT_TQ = 1 + olive_sync_pkg::DEFAULT_PROP_SEG + olive_sync_pkg::DEFAULT_PHASE_SEG1
+      + olive_sync_pkg::DEFAULT_PHASE_SEG2;
+  localparam int PHASE_SEG_MIN = (olive_sync_pkg::DEFAULT_PHASE_SEG1
+      < olive_sync_pkg::DEFAULT_PHASE_SEG2) ? olive_sync_pkg::DEFAULT_PHASE_SEG1
+      : olive_sync_pkg::DEFAULT_PHASE_SEG2;
+  localparam real NODE_TOLERANCE_PHASE = real'(PHASE_SEG_MIN)
+      / (2.0 * real'(13 * BIT_TQ - olive_sync_pkg::DEFAULT_PHASE_SEG2));
+  localparam real NODE_TOLERANCE_SJW = real'(olive_sync_pkg::DEFAULT_SJW) / (20.0 * real'(BIT_TQ));
+  localparam real NODE_TOLERANCE_PPM = 1.0e6 * ((NODE_TOLERANCE_PHASE < NODE_TOLERANCE_SJW) ?
+      NODE_TOLERANCE_PHASE : NODE_TOLERANCE_SJW);
+  localparam real PAIR_TOLERANCE_PPM = 2.0 * NODE_TOLERANCE_PPM;
+  // Remote oscillator offsets by named seed, against olive_sync's nominal clock: one remote at
+  // either limit with the other nominal, then both directions at once inside the pair tolerance
+  localparam int SEEDS = 3;
+  localparam int SEED_FIRST = 1;
+  localparam string SEED_NAME[SEEDS] = '{"amber", "basalt", "cobalt"};
+  localparam real REMOTE_PPM_BY_SEED[SEEDS][REMOTES] = '{
+      '{10_000.0, 0.0},  // amber (1)
+      '{-10_000.0, 0.0},  // basalt (2)
+      '{6_000.0, -6_000.0}  // cobalt (3)
+  };
   // Every node's own loop (TXD, cable both ways, RXD) is half the round trip, so that the round
   // trip between any two nodes is 1.0 us
   localparam real ROUND_TRIP_NS = 1000.0;
@@ -29,9 +59,45 @@ module tb_sys_traffic;
       .WATCHDOG_CLOCKS(WATCHDOG_CLOCKS)
   ) u_sys ();
 
-  can_frame remote_queued[2][$];
+  can_frame remote_queued[REMOTES][$];
   int seed;
+  int seed_row;
   string outdir;
+  real remote_ppm[REMOTES];
+  real remote_apart_ppm;
+
+  // The offsets of this seed from the table, each checked against the requirement and the pair
+  // against the tolerance; a seed without a row fails
+  task automatic choose_offsets();
+    seed_row = seed - SEED_FIRST;
+    if ((seed_row < 0) || (seed_row >= SEEDS)) begin
+      u_sys.fail($sformatf("no remote offsets for seed %0d", seed));
+      $display("RESULT %s cases=%0d errors=%0d", NAME, u_sys.cases, u_sys.errors);
+      $fatal(1, "%s failed", NAME);
+    end
+    for (int remote = 0; remote < REMOTES; remote++) begin
+      remote_ppm[remote] = REMOTE_PPM_BY_SEED[seed_row][remote];
+      u_sys.cases++;
+      if ((remote_ppm[remote] > REMOTE_PPM_MAX) || (remote_ppm[remote] < -REMOTE_PPM_MAX)) begin
+        u_sys.fail($sformatf(
+                   "remote%0d at %0d ppm, beyond +/-%0d ppm",
+                   remote,
+                   int'(remote_ppm[remote]),
+                   int'(REMOTE_PPM_MAX)
+                   ));
+      end
+    end
+    remote_apart_ppm = remote_ppm[0] - remote_ppm[1];
+    if (remote_apart_ppm < 0.0) remote_apart_ppm = -remote_apart_ppm;
+    u_sys.cases++;
+    if (remote_apart_ppm > PAIR_TOLERANCE_PPM) begin
+      u_sys.fail($sformatf(
+                 "remotes %0d ppm apart, beyond the pair tolerance of %0d ppm",
+                 int'(remote_apart_ppm),
+                 int'(PAIR_TOLERANCE_PPM)
+                 ));
+    end
+  endtask
 
   task automatic random_gap();
     if ($urandom_range(3, 0) != 0) #(real'($urandom_range(GAP_MAX_NS, 0)) * 1ns);
@@ -105,19 +171,21 @@ module tb_sys_traffic;
     int remote_sent;
     int delivered;
     int seen_by_remotes;
+    string loop_figure;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
     void'($urandom(seed));
+    choose_offsets();
     #1;
     u_sys.u_harness.set_dut_delays(PIECE_NS, PIECE_NS);
     u_sys.u_harness.set_dut_cable(PIECE_NS);
-    for (int remote = 0; remote < 2; remote++) begin
+    for (int remote = 0; remote < REMOTES; remote++) begin
       u_sys.u_harness.set_remote_delays(remote, PIECE_NS, PIECE_NS);
       u_sys.u_harness.set_remote_cable(remote, PIECE_NS);
     end
     u_sys.u_harness.guard_dut_rxd();
-    u_sys.u_remote0.set_ppm(REMOTE0_PPM);
-    u_sys.u_remote1.set_ppm(REMOTE1_PPM);
+    u_sys.u_remote0.set_ppm(remote_ppm[0]);
+    u_sys.u_remote1.set_ppm(remote_ppm[1]);
     u_sys.open_traces(outdir);
     u_sys.bring_up(8'(olive_sync_pkg::MODE_NORMAL));
 
@@ -184,8 +252,11 @@ module tb_sys_traffic;
              delivered);
     $display("FIGURE %s olive_bsp_frames_sent=%0d seen_by_remotes=%0d of %0d", NAME,
              u_sys.bsp_sent.size(), seen_by_remotes, 2 * u_sys.bsp_sent.size());
-    $display("FIGURE %s remote_ppm=%0d/%0d round_trip=%0.0f ns arbitration_losses=%0d", NAME,
-             int'(REMOTE0_PPM), int'(REMOTE1_PPM), ROUND_TRIP_NS, u_sys.arb_losses);
+    loop_figure =
+        $sformatf("round_trip=%0.0f ns arbitration_losses=%0d", ROUND_TRIP_NS, u_sys.arb_losses);
+    $display("FIGURE %s seed=%s remote_ppm=%0d/%0d apart_ppm=%0d (pair tolerance %0d) %s", NAME,
+             SEED_NAME[seed_row], int'(remote_ppm[0]), int'(remote_ppm[1]), int'(remote_apart_ppm),
+             int'(PAIR_TOLERANCE_PPM), loop_figure);
     $display("FIGURE %s remote_limited_resyncs=%0d/%0d", NAME, u_sys.u_remote0.limited_resyncs,
              u_sys.u_remote1.limited_resyncs);
     $display("RESULT %s cases=%0d errors=%0d", NAME, u_sys.cases, u_sys.errors);

@@ -166,6 +166,7 @@ olive_bsp figures (in development):
 | arbitration among four senders with shared identifier prefixes, base against extended, data against remote | 0 contests won by other than the lowest identifier, 0 frames lost or duplicated, 0 out of priority order | `make test`, `tb_bsp_top_arbitration` |
 | every error kind injected at every field | 0 detections and 0 flags at a bit other than the reference model's, 0 differing fault-confinement event lists, about 1 300 disturbances a seed; longest superposed flag 12 bits | `make test`, `tb_bsp_top_errors` |
 | system: olive_sync with olive_bsp, one remote at +1 % then -1 %, 1.0 us round trip, 500 kbit/s | 0 frame errors, 0 lost frames, 3 intermission bits between back-to-back frames; sigrok matches every frame it can decode | `make test`, `tb_sys_offsets` |
+| system: random traffic of every format from olive_bsp and two remotes at once, offsets by seed (amber +1 % and 0, basalt -1 % and 0, cobalt +0.6 % and -0.6 %: each within +/-1 % of olive_sync, the pair within the 1.46 % that ISO 11898-1's oscillator tolerance allows two nodes with the default timing), 1.0 us round trip | 0 frame errors, 0 lost frames; 24 of 24 remote frames delivered to olive_bsp's host and each of olive_bsp's 12 frames seen by both remotes, every seed; sigrok matches every frame it can decode (14 .. 21 a seed) | `make test`, `tb_sys_traffic` |
 | system: arbitration between olive_bsp and two remotes; listen-only | lowest identifier won 32 of 32 contests; in listen-only 24 of 24 frames received with 0 dominant clocks driven | `make test`, `tb_sys_arbitration`, `tb_sys_listen_only` |
 | olive_bsp synthesis, sky130hd slow corner (ss, 100 C, 1.60 V), before placement | 2 827 cells (481 flip-flops); longest path `i_sampled_bit` to the next-bit flop, slack +12.19 ns of 25 ns with 5 ns input delay | `make synth_bsp` |
 
@@ -175,21 +176,14 @@ One list: failing tests, unmet or unchecked requirements, features not yet built
 design and weaknesses of the tests. A failing test listed here as "Failing test" is reported as
 KNOWN by `make test` and does not fail CI; every other failure does.
 
-Failing tests:
-
-- Failing test `tb_sys_traffic` seed amber: two remote nodes at +1 % and -1 % at once are 2 % apart,
-  beyond CAN's oscillator tolerance for the default timing (about 0.94 % a node with SJW 3 of 16
-  quanta); the remotes corrupt each other's frames (frame errors and retransmissions between the
-  remotes), while olive_sync with olive_bsp receive every frame the remotes send.
-- Failing test `tb_sys_traffic` seed basalt: as for amber.
-- Failing test `tb_sys_traffic` seed cobalt: as for amber.
+Failing tests: none.
 
 olive_bsp and the system (in development; its release, with layout, coverage, formal and mutants,
 is later):
 
 - The system bench covers random traffic with one remote at +1 % and then -1 % (1.0 us loop delay,
-  back-to-back from the queue), arbitration with shared identifier prefixes and listen-only. Not yet
-  written: external loopback through the pins, a configuration commit of olive_sync between frames
+  back-to-back from the queue), two remotes at once within the pair tolerance, arbitration with
+  shared identifier prefixes and listen-only. Not yet written: external loopback through the pins, a configuration commit of olive_sync between frames
   while olive_bsp is queued, the 125 kbit/s and 1 Mbit/s timing sets, error frames from injected
   noise, reset in operation and bad input at system level.
 - sigrok-cli's CAN decoder takes classical DLC 9 .. 15 as flexible-data-rate lengths and reads data
