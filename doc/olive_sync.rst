@@ -133,6 +133,15 @@ The default timing is the 500 kbit/s set of "ARINC 825-2007 airborne CAN protoco
 a 125 ns quantum, 1 + 8 + 4 + 3 = 16 quanta = 2 us, sample point at 13/16 = 81.25 %. A parameter set
 that the configuration check would refuse (`Configuration`_) stops elaboration with ``$error``.
 
+``DOM_TIMEOUT_CLKS`` (D) sets both dominant timeouts (`Bus monitor`_, `Transmit control`_). Choose
+it above the longest dominant run of legal traffic at the slowest timing set in use: 18 bits (five
+dominant frame bits, the erroneous bit and 12 bits of superposed error flags). The configuration
+check does not compare the two. With D = 1 200, for example, the legal set 255/8/4/3/3 (PRESCALER,
+PROP_SEG, PHASE_SEG1, PHASE_SEG2, SJW; 4 080 clocks a bit) releases every dominant bit the node
+transmits, an acknowledge included, before its sample point, and raises the bus timeout on every
+dominant bit received. The default, 40 000 clocks, covers 18 bits of up to 2 222 clocks (about
+18 kbit/s).
+
 Clock, reset and latencies
 ==========================
 
@@ -160,6 +169,10 @@ first clock of a bit to ``o_tx_point``          1
                                                            clock after ``o_tx_point``
 sample clock to ``o_sample_point``,             1          the three are in the same clock
 ``o_sampled_bit``, ``o_bit_error``
+``i_spi_cs_n`` (either edge) to                 S          the synchronizer and the enable's flop,
+``o_spi_miso_oe``                                          from the first edge that samples the new
+                                                           level; at a frame end the enable falls
+                                                           in the clock ``o_wr_apply`` rises
 ``i_spi_cs_n`` rise to register update          S + 1      see `SPI port`_
 shadow write to derived values ready            11         see `Configuration`_
 upset in the active set to ``o_can_tx``         2          see `Integrity`_
@@ -429,9 +442,11 @@ clocks. In the (D + 1)-th consecutive dominant clock the output flop is loaded r
 level TX_DOM_RELEASE rises and the sticky flag is set. This releases the bus as a transceiver's TXD
 timeout does ("ARINC 825-2007 airborne CAN protocol", section 2.4). While released, ``o_can_tx``
 stays recessive; the release ends at the first transmit point at which ``i_tx_bit`` is recessive,
-and the following transmit points drive normally. A transmit point with a dominant bit while
-released keeps the output recessive and the release on. The timeout works the same in every mode;
-in LOOPBACK_INTERNAL it watches the transmit level that feeds the receive path.
+and the following transmit points drive normally. A release that starts in the clock of a transmit
+point is not ended by that transmit point; it ends at a later one with a recessive bit. A transmit
+point with a dominant bit while released keeps the output recessive and the release on. The
+timeout works the same in every mode; in LOOPBACK_INTERNAL it watches the transmit level that feeds
+the receive path.
 
 Loop-delay measurement
 ----------------------
@@ -491,7 +506,9 @@ LOOPBACK_EXTERNAL   3     drives and receives the pins as NORMAL
 
 Codes 4 .. 255 are refused at commit. The committed mode is the output ``o_mode`` and STATUS2 bits
 2..1; while FAIL_SILENT is set the mode in use is NORMAL whatever they show
-(`Recovery on the default set`_). The holds act on the flops in the clock after the commit, the first clock of the next bit.
+(`Recovery on the default set`_). The holds act on the flops in the clock after the commit, the
+first clock of the next bit. When a hold ends, the transmit level and ``o_can_tx`` stay recessive
+until the next transmit point loads a bit; a bit offered during the hold is not kept.
 
 Configuration
 =============
@@ -525,9 +542,12 @@ Shadow and active sets:
   ends normally (``bit_end``: position N - 1 and ``ACT_NONE``), bus idle, no SPI frame in progress
   (``busy`` low), filter ``pending`` low and ``rx_level`` recessive.
 * At commit the whole shadow set is checked. Accepted: the active set and its derived values change
-  together at the end of that clock, so the next bit is the first with the new timing and mode, and
-  the flag CONFIG_COMMITTED is set. Refused: the active set is unchanged, the flag CONFIG_REFUSED is set and
-  its counter counts. Either way pending clears; the shadow keeps what was written.
+  together at the end of that clock (the *commit clock*), so the next bit is the first with the new
+  timing and mode, and the flag CONFIG_COMMITTED is set. Refused: the active set is unchanged, the
+  flag CONFIG_REFUSED is set and its counter counts. Either way pending clears; the shadow keeps
+  what was written. The flag's event is the first clock of the next bit, the clock after the commit
+  clock; the flag reads 1 (for a refusal, CONFIG_REFUSED_COUNT its new value) and ``o_irq`` rises
+  (with the flag's mask bit set) two clocks after the commit clock.
 * STATUS.SHADOW_VALID shows whether the current shadow set would be accepted.
 * A write in the middle of a frame therefore takes effect only after that frame and 11 recessive
   bits. If the bus never goes idle, pending stays set and the active set does not change.
@@ -554,9 +574,11 @@ Frame: a command byte, bit 7 = 1 for write and 0 for read, bits 6..0 the address
 ``SPI_MAX_BYTES`` data bytes to consecutive addresses (the address wraps from 0x7F to 0x00).
 
 * Write frames are staged whole in ``spi_slave`` and applied together in one clock after CS_n rises,
-  so all five timing registers change atomically: ``o_wr_apply`` is high from the S-th clock edge
-  after the first edge that samples CS_n high, and the registers hold the new values from the
-  (S + 1)-th.
+  so the registers written in one frame change together: the five timing fields need
+  ``SPI_MAX_BYTES`` >= 5 and the whole set 0x08 .. 0x0E needs 7. A set written in several frames
+  can be committed in part, or refused, when the bus is idle between the frames (`Configuration`_).
+  ``o_wr_apply`` is high from the S-th clock edge after the first edge that samples CS_n high, and
+  the registers hold the new values from the (S + 1)-th.
 * Drop rules, applied when CS_n rises, to read and write frames alike: a frame whose SCLK rise count
   is not a multiple of 8, or with no data byte (including an empty frame), or with more than
   ``SPI_MAX_BYTES`` data bytes, is dropped whole: no register changes, SPI_DROP_COUNT counts and the
@@ -567,8 +589,9 @@ Frame: a command byte, bit 7 = 1 for write and 0 for read, bits 6..0 the address
   set-up at 5 MHz. Registers 0x18..0x2F (counters and statistics) are read from a snapshot taken
   when the command byte of a read frame completes, so a 16-bit value read in one frame is
   consistent; other registers are read live when their byte is fetched. Reads have no side effects.
-* ``o_spi_miso_oe`` is the synchronized CS_n inverted: high while a frame is in progress (with the
-  synchronizer's lag). ``o_spi_miso`` is 0 whenever the enable is low.
+* ``o_spi_miso_oe`` is the synchronized CS_n inverted: high while a frame is in progress. It
+  changes at the S-th clock edge after the first edge that samples the new CS_n level, either edge
+  (`Clock, reset and latencies`_). ``o_spi_miso`` is 0 whenever the enable is low.
 * ``busy`` (to ``cfg``) is high from the synchronized CS_n fall through the clock in which its rise
   is seen, and for a write frame through the clock in which it is applied.
 * A frame that is already in progress when reset ends is ignored: a frame is tracked only from a
@@ -708,10 +731,18 @@ locked write; CONFIG_FAULT when FAIL_SILENT rises; SPI_CRC_ERROR on a CRC error.
 loaded from the next flag and mask values of both flag registers, so it is high exactly while a flag
 with its mask bit set reads 1 (from the clock after the event).
 
+CONFIG_REFUSED and CONFIG_COMMITTED are events of the first clock of the next bit (the clock after
+the commit clock); RESYNC_LIMITED is an event of the clock of its ``o_resync``. So with the commit
+in clock k, CONFIG_COMMITTED (or CONFIG_REFUSED) reads 1, and ``o_irq`` rises when the flag's mask
+bit is set, from clock k + 2.
+
 The phase-error registers take every eligible edge that is not a hard sync, e = 0 and edges ignored
 under the transmitter rule included: LAST holds its e, MAX the largest ``|e|``, LATE_MAX the largest
 e >= 0 and EARLY_MAX the most negative e < 0, since reset or CLEAR_COUNTERS. RESYNC_COUNT counts
 full and limited resyncs alike, HARD_SYNC_COUNT every hard sync (one per frame on a clean bus).
+An edge's phase error, RESYNC_COUNT and HARD_SYNC_COUNT are events of the clock after its edge clock
+(the clock of its ``o_hard_sync`` or ``o_resync``, or where these would be for an edge with
+``ACT_NONE``); each register takes its new value at the end of its event clock, like a flag.
 Counters saturate. CLEAR_COUNTERS takes priority over an event in the same clock. Registers
 0x18..0x2F are read from the snapshot of `SPI port`_.
 
@@ -988,6 +1019,12 @@ target                  what it checks
 ``pnr``, ``gatesim``    the stock OpenROAD flow on sky130hd at the slow and fast corners, and the netlist
                         in Icarus from unknown state and in two top-level tests
 ======================  ================================================================================
+
+``make pnr`` constrains every port but ``i_clk`` with a maximum delay of 5 ns and a minimum delay:
+0 ns on the inputs, and on the outputs the receiving flop's hold, 0.05 ns, plus a 0.50 ns skew
+budget between the two blocks' clock trees, i.e. -0.55 ns. It fails on a negative worst setup
+slack at the slow corner, a negative worst hold slack at the fast corner, a router DRC count above
+0, an antenna violation count above 0, or a missing or unparsable report.
 
 Formal properties (harnesses in ``tests/olive_sync/formal/``; each property is also concurrent SVA
 at the end of its module and runs in every Verilator test):
