@@ -142,6 +142,14 @@ package olive_bsp_tb_node_pkg;
       return position inside {FLD_ID_A, FLD_SRR_RTR, FLD_IDE, FLD_ID_B, FLD_RTR};
     endfunction
 
+    // A stuff bit names the frame bit after it. Only a stuff bit in front of an identifier, SRR or
+    // RTR bit lies in the arbitration field before the RTR bit, where a recessive stuff bit
+    // monitored dominant is a stuff error with no transmit-error event; a base frame's IDE follows
+    // RTR in the control field, so the stuff bit in front of it is not such a bit.
+    function automatic bit is_stuff_before_rtr(input field_e position);
+      return position inside {FLD_ID_A, FLD_SRR_RTR, FLD_ID_B, FLD_RTR};
+    endfunction
+
     function void issue(input fc_kind_e kind, input node_modes_t modes);
       if (modes.listen_only) return;
       if (result.fc) model_faults++;
@@ -347,8 +355,9 @@ package olive_bsp_tb_node_pkg;
       if (current_is_stuff) begin
         if (sending && sent != !stuff_previous) model_faults++;
         if (sending && driven && sent != sampled) begin
-          // A recessive stuff bit overwritten before an arbitration bit is a stuff error
-          if (sent == RECESSIVE && is_arbitration(field)) detect(ERR_STUFF, modes, 1);
+          // A recessive stuff bit overwritten before the RTR bit is a stuff error without an
+          // event; anywhere else the bit error wins over the stuff error of the same bit
+          if (sent == RECESSIVE && is_stuff_before_rtr(field)) detect(ERR_STUFF, modes, 1);
           else detect(ERR_BIT, modes, 0);
           return;
         end

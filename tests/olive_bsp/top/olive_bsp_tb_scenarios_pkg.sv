@@ -483,16 +483,64 @@ package olive_bsp_tb_scenarios_pkg;
             // transmitter sees its own bit overwritten
             if (m == 1 && role == 1) expect_kind(label, ERR_STUFF, 0, FC_RX_ERROR);
             if (m != 2 && role == 0) begin
+              // Only in front of an identifier, SRR or RTR bit: a base IDE follows RTR
               if (env.first_error.err_kind == ERR_STUFF)
                 env.check(
-                    env.first_error.err_field inside {FLD_ID_A, FLD_SRR_RTR, FLD_IDE,
-                                                            FLD_ID_B, FLD_RTR},
-                    {label, ": stuff error of the transmitter only before arbitration bits"});
+                    env.first_error.err_field inside {FLD_ID_A, FLD_SRR_RTR, FLD_ID_B, FLD_RTR}, {
+                    label, ": stuff error of the transmitter only before identifier, SRR or RTR"});
               else expect_kind(label, ERR_BIT, 1, FC_TX_ERROR);
             end
             cases_run++;
           end
         end
+      end
+      // The arbitration stuff exemption ends at RTR: base data frame 0x010, DLC 1, sent by the
+      // block single-shot. SOF and ID-28 .. ID-25 are five dominant bits, and so are ID-21 ..
+      // ID-18 and RTR: a recessive stuff bit follows each. Monitored dominant, the one in front
+      // of ID-24 is the stuff error during arbitration with no event; the one in front of IDE
+      // lies after RTR, so the bit error wins with a transmit-error event. Either way the
+      // single-shot request ends with its error status.
+      begin
+        frame_t frame;
+        frame = env.generator.make(0, 0, 1);
+        frame.id[ID_W-1-:BASE_ID_W] = 11'h010;
+        env.dut_single_shot = 1;
+        for (int which = 0; which < 2; which++) begin
+          for (int m = 0; m < 2; m++) begin
+            injection disturbance;
+            string label;
+            string frame_name;
+            string next_bit_name;
+            field_e at_field;
+            int at_index;
+            at_field = which ? FLD_IDE : FLD_ID_A;
+            at_index = which ? 0 : 4;
+            next_bit_name = which ? "IDE" : "ID-24";
+            frame_name = frame_text(frame);
+            label = $sformatf(
+                "transmit single-shot %s, recessive stuff bit in front of %s dominant for %s",
+                frame_name,
+                next_bit_name,
+                mask_names[m]
+            );
+            disturbance = new(label, 0, at_field, at_index, 1, masks[m], INJ_DOMINANT, 1);
+            disturb(label, 1, frame, disturbance, 3000);
+            if (which) begin
+              expect_at(label, ERR_BIT, 1, FLD_IDE, 0, FC_TX_ERROR);
+              env.check(env.dut_events.size() == 1 && env.dut_events[0] == FC_TX_ERROR, $sformatf(
+                        "%s: %0d events, expected FC_TX_ERROR alone", label, env.dut_events.size()
+                        ));
+            end else begin
+              expect_at(label, ERR_STUFF, 1, FLD_ID_A, 4, FC_NONE);
+              env.check(env.dut_events.size() == 0, $sformatf(
+                        "%s: %0d events, expected none", label, env.dut_events.size()));
+            end
+            env.check(env.dut_statuses.size() == 1 && env.dut_statuses[0] == TXS_ERROR, {
+                      label, ": one status, TXS_ERROR"});
+            cases_run++;
+          end
+        end
+        env.dut_single_shot = 0;
       end
     endtask
 

@@ -678,11 +678,19 @@ module tb_bsp_proto;
           "%s: intermission after the delimiter", label));
   endtask
 
-  // Error expected at bus bit error_at of the unit's transmitted frame when it is flipped
+  // Error expected at bus bit error_at of the unit's transmitted frame when it is flipped. A
+  // recessive arbitration bit overwritten is a loss; a recessive stuff bit overwritten is the
+  // stuff error without an event only in front of an identifier, SRR or RTR bit (a stuff bit
+  // names the frame bit after it): a base frame's IDE follows RTR, so its stuff bit is a bit error.
   function automatic err_kind_e transmit_flip_kind(input bus_bit_t bus[$], input int at);
     bit arbitration;
+    bit before_rtr;
     arbitration = bus[at].field inside {FLD_ID_A, FLD_SRR_RTR, FLD_IDE, FLD_ID_B, FLD_RTR};
-    if (arbitration && bus[at].value == RECESSIVE) return bus[at].stuff ? ERR_STUFF : ERR_NONE;
+    before_rtr  = bus[at].field inside {FLD_ID_A, FLD_SRR_RTR, FLD_ID_B, FLD_RTR};
+    if (bus[at].value == RECESSIVE) begin
+      if (bus[at].stuff && before_rtr) return ERR_STUFF;
+      if (!bus[at].stuff && arbitration) return ERR_NONE;
+    end
     return ERR_BIT;
   endfunction
 
@@ -748,6 +756,136 @@ module tb_bsp_proto;
       end
       check_error_frame(first + at, passive, label);
       // An error-passive former transmitter suspends for eight bits before idle
+      recessive_bits(passive ? SUSPEND_BITS + 1 : 1);
+      check(steps[$].idle, $sformatf("%s: idle again", label));
+      error_passive = 1'b0;
+      error_cases++;
+    end
+  endtask
+
+  // The arbitration stuff exemption ends at RTR. Base data frame, identifier 0x010, DLC 1: SOF and
+  // ID-28 .. ID-25 are five dominant bits, so a recessive stuff bit comes in front of ID-24; ID-21
+  // .. ID-18 and RTR are five dominant bits, so a recessive stuff bit comes in front of IDE. Each
+  // is sampled dominant in turn (another node drives dominant there). In front of ID-24 it is a
+  // stuff error during arbitration with no event; in front of IDE it lies after RTR, in the
+  // control field, so the bit error wins with a transmit-error event. Either way the attempt
+  // ends and the flag starts in the next bit.
+  task automatic stuff_exemption_ends_at_rtr(input bit passive);
+    // Bits sent from SOF to the stuff bit in front of IDE, in bus order, 0 = dominant
+    localparam string SENT_BITS = "000001001000001";
+    localparam int ID_STUFF_AT = 5;
+    localparam int IDE_STUFF_AT = 14;
+    frame_t frame;
+    frame = random_frame();
+    frame.id[ID_W-1:EXT_ID_W] = 11'h010;
+    frame.ide = 1'b0;
+    frame.rtr = 1'b0;
+    frame.dlc = 4'd1;
+    for (int which = 0; which < 2; which++) begin
+      int at;
+      err_kind_e kind;
+      field_e err_field_expected;
+      int err_index_expected;
+      string role;
+      string next_bit_name;
+      string label;
+      int first;
+      string events_expected;
+      step_log_t entry;
+      at = which ? IDE_STUFF_AT : ID_STUFF_AT;
+      kind = which ? ERR_BIT : ERR_STUFF;
+      err_field_expected = which ? FLD_IDE : FLD_ID_A;
+      err_index_expected = which ? 0 : 4;
+      role = passive ? "passive" : "active";
+      next_bit_name = which ? "IDE" : "ID-24";
+      label = $sformatf(
+          "%s transmitter, base 0x010: recessive stuff bit in front of %s sampled dominant",
+          role,
+          next_bit_name
+      );
+      error_passive = passive;
+      tx_record = frame;
+      tx_request = 1'b1;
+      tx_pending = !tx_on_bus;
+      run_bit(RECESSIVE, 1'b0);
+      check(steps[$].tx_start === 1'b1, $sformatf("%s: start", label));
+      first = steps.size();
+      for (int i = 0; i <= at; i++) run_bit(i == at ? DOMINANT : RECESSIVE, 1'b0);
+      // No retry: the bench withdraws the request, as a single-shot host would see it end
+      tx_request = 1'b0;
+      tx_pending = 1'b0;
+      recessive_bits(FLAG_BITS + DELIM_BITS + INTERMISSION_BITS);
+      for (int i = 0; i <= at; i++) begin
+        logic expected_bit;
+        expected_bit = (SENT_BITS[i] == "1") ? RECESSIVE : DOMINANT;
+        check(steps[first+i].drive_enable === 1'b1 && steps[first+i].drive_bit === expected_bit,
+              $sformatf(
+              "%s: bit %0d sent %b enable %b, expected %b",
+              label,
+              i,
+              steps[first+i].drive_bit,
+              steps[first+i].drive_enable,
+              expected_bit
+              ));
+        if (i < at)
+          check(!steps[first+i].err_valid && !steps[first+i].tx_lost && !steps[first+i].tx_error,
+                $sformatf("%s: error, loss or end of the attempt at bit %0d", label, i));
+      end
+      entry = steps[first+at];
+      check(entry.field == err_field_expected && entry.index == err_index_expected, $sformatf(
+            "%s: position %s %0d in the step, expected %s %0d",
+            label,
+            entry.field.name(),
+            entry.index,
+            err_field_expected.name(),
+            err_index_expected
+            ));
+      check(entry.sampled === DOMINANT && entry.drive_bit === RECESSIVE, $sformatf(
+            "%s: sent %b sampled %b", label, entry.drive_bit, entry.sampled));
+      check(
+          entry.err_valid && entry.err_kind == kind && entry.err_tx &&
+            entry.err_field == err_field_expected && entry.err_index == err_index_expected,
+          $sformatf(
+          "%s: capture %b %s tx %b at %s %0d, expected %s tx 1 at %s %0d",
+          label,
+          entry.err_valid,
+          entry.err_kind.name(),
+          entry.err_tx,
+          entry.err_field.name(),
+          entry.err_index,
+          kind.name(),
+          err_field_expected.name(),
+          err_index_expected
+          ));
+      check(entry.tx_error && entry.frame_clear && !entry.tx_lost && !entry.arb_valid, $sformatf(
+            "%s: o_tx_error %b o_frame_clear %b o_tx_lost %b o_arb_lost_valid %b",
+            label,
+            entry.tx_error,
+            entry.frame_clear,
+            entry.tx_lost,
+            entry.arb_valid
+            ));
+      if (which)
+        check(entry.fc_valid && entry.fc_kind == FC_TX_ERROR, $sformatf(
+              "%s: event %b %s in the clock after the step, expected FC_TX_ERROR",
+              label,
+              entry.fc_valid,
+              entry.fc_kind.name()
+              ));
+      else
+        check(!entry.fc_valid, $sformatf(
+              "%s: event %s in the clock after the step, expected none", label, entry.fc_kind.name()
+              ));
+      events_expected = which ? $sformatf("%0d:FC_TX_ERROR ", at) : "";
+      check(event_list(first) == events_expected, $sformatf(
+            "%s: events '%s', expected '%s'", label, event_list(first), events_expected));
+      check(entry.next_enable === !passive && (passive || entry.next_bit === DOMINANT), $sformatf(
+            "%s: first flag bit %b enable %b loaded in the step",
+            label,
+            entry.next_bit,
+            entry.next_enable
+            ));
+      check_error_frame(first + at, passive, label);
       recessive_bits(passive ? SUSPEND_BITS + 1 : 1);
       check(steps[$].idle, $sformatf("%s: idle again", label));
       error_passive = 1'b0;
@@ -1515,6 +1653,8 @@ module tb_bsp_proto;
     for (int position = 0; position < ARB_POSITIONS; position++) arbitration_loss(position);
     transmit_errors(random_frame(), 1'b0);
     transmit_errors(random_frame(), 1'b1);
+    stuff_exemption_ends_at_rtr(1'b0);
+    stuff_exemption_ends_at_rtr(1'b1);
     ack_errors();
     receive_errors(random_frame());
     crc_error(random_frame(), 1'b0);
