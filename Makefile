@@ -26,7 +26,7 @@ TEST_RUNS := $(foreach tb,$(TB),$(foreach s,$(SEED_NAMES),$(BUILD)/test/$(tb)/$(
 VERILATOR_SIM_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
   -Wno-fatal -Wno-lint -Wno-style --build-jobs 2
 
-.PHONY: all lint test elab coverage formal pnr synth_bsp gatesim tools help clean
+.PHONY: all lint test elab coverage formal pnr pnr_check synth_bsp gatesim tools help clean
 .SECONDARY:
 
 all: lint test elab
@@ -38,7 +38,8 @@ help:
 	@echo "make elab   Yosys elaboration: no latch, loop, undriven or multiply driven net"
 	@echo "make lint test elab BLOCK=olive_bsp   one block ($(BLOCKS))"
 	@echo "make coverage   olive_sync line, branch and cover-point coverage over every test and seed"
-	@echo "make pnr    OpenROAD flow on sky130hd (release only)"
+	@echo "make pnr    OpenROAD flow on sky130hd, then pnr_check (release only)"
+	@echo "make pnr_check   judge a finished layout: setup slow, hold fast, DRC, antenna (PNR_WORK=)"
 	@echo "make synth_bsp   olive_bsp synthesis and timing before placement (slow corner)"
 	@echo "make gatesim   gate-level checks of the netlist from make pnr (release only)"
 	@echo "make formal   SymbiYosys proofs of the control properties, one task per property"
@@ -201,19 +202,40 @@ coverage:
 	  --exclusions $(COV_EXCLUSIONS) --plan doc/olive_sync.rst --report $(COV_DIR)/uncovered.txt \
 	  --points $(COV_POINTS) --runs $(COV_RUNS)
 
-# Stock OpenROAD flow on sky130hd; work and results stay in the build folder
+# Stock OpenROAD flow on sky130hd; work and results stay in the build folder. The flow stops only
+# on unrouted nets or a failed placement or route, so pnr_check then judges its final results.
+SKY130_LIB_DIR = $(PDK_ROOT)/sky130A/libs.ref/sky130_fd_sc_hd/lib
+SLOW_LIB = $(SKY130_LIB_DIR)/sky130_fd_sc_hd__ss_100C_1v60.lib
+FAST_LIB = $(SKY130_LIB_DIR)/sky130_fd_sc_hd__ff_n40C_1v95.lib
+PNR_WORK ?= $(BUILD)/pnr
+
 pnr:
 	$(call need_tool,openroad)
 	@test -n "$(FLOW_HOME)" || { echo "FAIL: FLOW_HOME not set"; exit 1; }
 	@test -n "$(PDK_ROOT)" || { echo "FAIL: PDK_ROOT not set"; exit 1; }
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath flow/olive_sync/config.mk) \
 	  WORK_HOME=$(abspath $(BUILD)/pnr) NUM_CORES=$(JOBS)
+	@$(MAKE) --no-print-directory pnr_check PNR_WORK=$(BUILD)/pnr
+
+# Sign-off of a finished layout without rerunning the flow (PNR_WORK= names another work folder,
+# only read): OpenSTA on the routed netlist with its extracted parasitics and propagated clocks,
+# worst setup slack at the slow corner and worst hold slack at the fast corner, and the router's
+# DRC and antenna counts. A negative slack, any violation, a missing report or an unparsable
+# figure fails.
+pnr_check:
+	$(call need_tool,sta)
+	$(call need_tool,jq)
+	@test -n "$(PDK_ROOT)" || { echo "FAIL: PDK_ROOT not set"; exit 1; }
+	@bash flow/check_layout.sh $(abspath $(PNR_WORK)) $(abspath $(BUILD)/pnr_check) olive_sync \
+	  $(TOP) $(abspath constraints/olive_sync.sdc) $(SLOW_LIB) $(FAST_LIB)
 
 # olive_bsp alone: the stock flow's synthesis, then timing before placement at the slow corner
 # (data pins only: resets are unbuffered until placement). Work and reports stay in the build folder.
+# A negative worst setup slack fails. Hold is not judged before placement: the clocks are still
+# ideal and hold repair comes only after clock-tree synthesis; make pnr judges hold.
 BSP_SYNTH_DIR = $(abspath $(BUILD)/synth_bsp)
 BSP_NETLIST = $(BSP_SYNTH_DIR)/results/sky130hd/olive_bsp/base/1_2_yosys.v
-BSP_SLOW_LIB = $(PDK_ROOT)/sky130A/libs.ref/sky130_fd_sc_hd/lib/sky130_fd_sc_hd__ss_100C_1v60.lib
+BSP_SLOW_LIB = $(SLOW_LIB)
 
 synth_bsp:
 	$(call need_tool,openroad)
@@ -231,8 +253,14 @@ synth_bsp:
 	  > $(BSP_SYNTH_DIR)/sta_slow.tcl
 	sta -no_splash $(BSP_SYNTH_DIR)/sta_slow.tcl > $(BSP_SYNTH_DIR)/sta_slow.log 2>&1 || \
 	  { tail -20 $(BSP_SYNTH_DIR)/sta_slow.log; echo "FAIL: sta olive_bsp"; exit 1; }
-	@grep -E "^worst slack" $(BSP_SYNTH_DIR)/sta_slow.log || \
-	  { echo "FAIL: no worst slack in $(BSP_SYNTH_DIR)/sta_slow.log"; exit 1; }
+	@slack=$$(sed -n 's/^worst slack max \(-\{0,1\}[0-9][0-9]*\.[0-9][0-9]*\)$$/\1/p' \
+	  $(BSP_SYNTH_DIR)/sta_slow.log); \
+	  [ $$(echo "$$slack" | wc -w) -eq 1 ] || \
+	    { echo "FAIL: no parsable worst slack in $(BSP_SYNTH_DIR)/sta_slow.log"; exit 1; }; \
+	  echo "FIGURE synth_bsp setup_slack_slow=$$slack ns target>=0 before placement, from" \
+	    "report_worst_slack -max in $(BSP_SYNTH_DIR)/sta_slow.log"; \
+	  awk -v s=$$slack 'BEGIN { exit !(s >= 0) }' || \
+	    { echo "FAIL: olive_bsp worst setup slack $$slack ns at the slow corner"; exit 1; }
 	@grep -E "Chip area|[0-9] cells$$|dfxtp" $(BSP_SYNTH_DIR)/reports/sky130hd/olive_bsp/base/synth_stat.txt \
 	  || { echo "FAIL: no synthesis statistics"; exit 1; }
 
