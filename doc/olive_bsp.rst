@@ -410,8 +410,10 @@ stuff bit before the RTR bit               position field ``FLD_ID_A``,         
                                            ``FLD_RTR``; transmitter sent recessive,
                                            sampled dominant (no transmit-error
                                            event)
-``FLD_CRC_DELIM``, ``FLD_ACK_DELIM``,      sampled dominant (receiver; a              ``ERR_FORM``
-``FLD_EOF`` index 0..5                     transmitter has a bit error)
+``FLD_CRC_DELIM``, ``FLD_ACK_DELIM``       sampled dominant (receiver; a              ``ERR_FORM``
+                                           transmitter has a bit error)
+``FLD_EOF`` index 0..5                     sampled dominant (receiver; a              ``ERR_FORM``
+                                           transmitter has a bit error)
 ``FLD_EOF`` index 6                        transmitter: sampled dominant              ``ERR_BIT``
 ``FLD_CRC_DELIM``                          remainder non-zero: detected here,         ``ERR_CRC``
                                            reported in the step of ``FLD_ACK_DELIM``
