@@ -335,6 +335,30 @@ module tb_bsp_proto;
     return text;
   endfunction
 
+  // The host offers a record; the unit sees it pending unless an attempt is on the bus
+  task automatic request_frame(input frame_t frame);
+    tx_record  = frame;
+    tx_request = 1'b1;
+    tx_pending = !tx_on_bus;
+  endtask
+
+  // The host withdraws its request (no retry), as a single-shot host would see it end
+  task automatic withdraw_request();
+    tx_request = 1'b0;
+    tx_pending = 1'b0;
+  endtask
+
+  // From idle: request the frame, run the idle bit in which the unit decides to start, check the
+  // start; first is the step index of SOF
+  task automatic start_attempt(input frame_t frame, input bit passive, input string label,
+                               output int first);
+    error_passive = passive;
+    request_frame(frame);
+    run_bit(RECESSIVE, 1'b0);
+    check(steps[$].tx_start === 1'b1, $sformatf("%s: start", label));
+    first = steps.size();
+  endtask
+
   task automatic integrate_and_idle();
     int first;
     first = steps.size();
@@ -449,9 +473,7 @@ module tb_bsp_proto;
     int waited;
     frame_bits(frame, RECESSIVE, bits);
     stuffed(bits, bus);
-    tx_record = frame;
-    tx_request = 1'b1;
-    tx_pending = !tx_on_bus;
+    request_frame(frame);
     waited = 0;
     while (!(tx_enable === 1'b1 && tx_bit === DOMINANT) && waited < 40) begin
       run_bit(RECESSIVE, 1'b0);
@@ -591,9 +613,7 @@ module tb_bsp_proto;
     label = $sformatf("arbitration position %0d", position);
     arbitration_pair(position, own, other);
     other_frame(other, bus);
-    tx_record  = own;
-    tx_request = 1'b1;
-    tx_pending = !tx_on_bus;
+    request_frame(own);
     // Both start from idle: the unit sends SOF after a recessive idle bit, the other node at once
     run_bit(RECESSIVE, 1'b0);
     check(steps[$].tx_start === 1'b1, $sformatf("%s: start", label));
@@ -715,18 +735,11 @@ module tb_bsp_proto;
           bus[at].index,
           bus[at].stuff ? " stuff" : ""
       );
-      error_passive = passive;
-      tx_record = frame;
-      tx_request = 1'b1;
-      tx_pending = !tx_on_bus;
-      run_bit(RECESSIVE, 1'b0);
-      check(steps[$].tx_start === 1'b1, $sformatf("%s: start", label));
-      first = steps.size();
+      start_attempt(frame, passive, label, first);
       for (int i = 0; i <= at; i++)
       run_bit(bus[i].field == FLD_ACK_SLOT ? DOMINANT : RECESSIVE, i == at);
       // No retry: the bench withdraws the request to keep the scenario short
-      tx_request = 1'b0;
-      tx_pending = 1'b0;
+      withdraw_request();
       recessive_bits(FLAG_BITS + DELIM_BITS + INTERMISSION_BITS);
       begin
         step_log_t entry;
@@ -803,17 +816,10 @@ module tb_bsp_proto;
           role,
           next_bit_name
       );
-      error_passive = passive;
-      tx_record = frame;
-      tx_request = 1'b1;
-      tx_pending = !tx_on_bus;
-      run_bit(RECESSIVE, 1'b0);
-      check(steps[$].tx_start === 1'b1, $sformatf("%s: start", label));
-      first = steps.size();
+      start_attempt(frame, passive, label, first);
       for (int i = 0; i <= at; i++) run_bit(i == at ? DOMINANT : RECESSIVE, 1'b0);
       // No retry: the bench withdraws the request, as a single-shot host would see it end
-      tx_request = 1'b0;
-      tx_pending = 1'b0;
+      withdraw_request();
       recessive_bits(FLAG_BITS + DELIM_BITS + INTERMISSION_BITS);
       for (int i = 0; i <= at; i++) begin
         logic expected_bit;
@@ -914,17 +920,14 @@ module tb_bsp_proto;
         stuffed(bits, bus);
         foreach (bus[i]) if (bus[i].field == FLD_ACK_SLOT) ack_at = i;
         error_passive = 1'(passive);
-        tx_record = frame;
-        tx_request = 1'b1;
-        tx_pending = !tx_on_bus;
+        request_frame(frame);
         run_bit(RECESSIVE, 1'b0);
         first = steps.size();
         for (int i = 0; i <= ack_at; i++) run_bit(RECESSIVE, 1'b0);
         // Flag bits: with a dominant bit at flag bit 2 the passive flag restarts its count
         for (int i = 0; i < FLAG_BITS; i++)
         run_bit((disturbed && i == 2) ? DOMINANT : RECESSIVE, 1'b0);
-        tx_request = 1'b0;
-        tx_pending = 1'b0;
+        withdraw_request();
         recessive_bits(2 * FLAG_BITS + DELIM_BITS + INTERMISSION_BITS + SUSPEND_BITS);
         check(
             steps[first+ack_at].err_valid && steps[first+ack_at].err_kind == ERR_ACK &&
@@ -1127,8 +1130,7 @@ module tb_bsp_proto;
     bus_off = 1'b0;
     run_bit(RECESSIVE, 1'b0);
     check(steps[$].field == FLD_BUS_OFF, "bus-off released in a bus-off step");
-    tx_request = 1'b0;
-    tx_pending = 1'b0;
+    withdraw_request();
     integrate_and_idle();
   endtask
 
@@ -1323,15 +1325,12 @@ module tb_bsp_proto;
     frame = random_frame();
     frame_bits(frame, RECESSIVE, bits);
     stuffed(bits, bus);
-    tx_record  = frame;
-    tx_request = 1'b1;
-    tx_pending = !tx_on_bus;
+    request_frame(frame);
     run_bit(RECESSIVE, 1'b0);
     for (int i = 0; i < 20; i++) run_bit(RECESSIVE, 1'b0);
-    tx_request = 1'b0;
-    tx_pending = 1'b0;
+    withdraw_request();
     bus_off = 1'b1;
-    first = steps.size();
+    first   = steps.size();
     run_bit(RECESSIVE, 1'b0);
     check(
         steps[first].tx_error && !steps[first].err_valid && !steps[first].fc_valid &&
@@ -1416,14 +1415,11 @@ module tb_bsp_proto;
     stuffed(bits, bus);
     at = -1;
     foreach (bus[i]) if (bus[i].field == FLD_DLC && at < 0) at = i;
-    tx_record  = frame;
-    tx_request = 1'b1;
-    tx_pending = !tx_on_bus;
+    request_frame(frame);
     run_bit(RECESSIVE, 1'b0);
     first = steps.size();
     for (int i = 0; i <= at; i++) run_bit(RECESSIVE, i == at);
-    tx_request = 1'b0;
-    tx_pending = 1'b0;
+    withdraw_request();
     for (int i = 0; i < FLAG_BITS; i++) run_bit(RECESSIVE, 1'b0);
     for (int i = 0; i < wait_dominant; i++) run_bit(DOMINANT, 1'b0);
     recessive_bits(DELIM_BITS + INTERMISSION_BITS + 1);
@@ -1480,9 +1476,7 @@ module tb_bsp_proto;
 
   // Reset in operation in the middle of an own frame: recessive at once, integration again
   task automatic reset_while_sending();
-    tx_record  = random_frame();
-    tx_request = 1'b1;
-    tx_pending = !tx_on_bus;
+    request_frame(random_frame());
     for (int i = 0; i < 25; i++) run_bit(RECESSIVE, 1'b0);
     check(steps[$].transmitting, "sending before the reset");
     reset_unit();
@@ -1576,9 +1570,7 @@ module tb_bsp_proto;
       receive_frame(frame, label);
       return;
     end
-    tx_record  = frame;
-    tx_request = 1'b1;
-    tx_pending = !tx_on_bus;
+    request_frame(frame);
     recessive_bits(INTERMISSION_BITS - 1);
     frame_bits(frame, DOMINANT, bits);
     stuffed(bits, bus);
