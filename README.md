@@ -83,7 +83,11 @@ the design per mutant, so those are the long targets.
   `tests/olive_sync/mutants/mutants.tsv`, each applied to a copy of the RTL and run against its
   named test; the target fails unless every mutant is killed (a failing check, an assertion or the
   bench's cycle watchdog; a build error or wall-clock time-out is no kill).
-- `make pnr`: the stock OpenROAD flow on sky130hd for olive_sync (release step, not run by CI).
+- `make pnr`: the stock OpenROAD flow on sky130hd for olive_sync, then `make pnr_check`, which
+  fails on a negative worst setup slack at the slow corner, a negative worst hold slack at the fast
+  corner (OpenSTA on the routed netlist and its parasitics), a router DRC or antenna violation, or
+  a missing or unparsable report; `make pnr_check PNR_WORK=<work folder>` judges a finished run
+  again (release step, not run by CI).
 - `make gatesim`: after `make pnr`, the synthesized netlist (`GATE_NETLIST=` picks another, such
   as the routed one) with the kit's cell models: in Icarus from unknown state it must leave reset
   with every output known and at its reset value, then keep the default bit timing and hard-sync
@@ -92,12 +96,14 @@ the design per mutant, so those are the long targets.
   sends a frame with its echo and receives one, on the three seeds, with the sigrok check. Release
   step, not run by CI.
 - `make synth_bsp`: olive_bsp through the stock flow's synthesis and OpenSTA timing before
-  placement at the slow corner (not run by CI).
+  placement at the slow corner; fails on a negative or unparsable worst setup slack (not run by
+  CI).
 
 Tools: Verilator 5.052, slang 11, Verible, Yosys 0.69 with `read_slang`, SymbiYosys with yices
 and abc come with the build machine image; `.ci/run` installs GNU make, Python 3, gawk and
 sigrok-cli (the CAN decoder that checks the bus traces) from Debian's packages and fails if any
-tool is missing.
+tool is missing. The release steps use OpenROAD, OpenSTA (`sta`), Icarus Verilog and jq, and the
+sky130A kit, from the build machine image.
 
 ## Measured figures
 
@@ -146,17 +152,33 @@ this revision):
   survivor of the first run (the SPI busy input of the commit logic left open) got the new test
   `tb_mut_top_commit_busy`. Every mutant runs on seed amber.
 
-Layout on sky130hd with the stock OpenROAD flow (`make pnr`, run on this RTL with this
-`config.mk`; not part of CI): every net routed, 0 router DRC and 0 antenna violations (the flow's
-antenna repair added 5 diodes), worst setup slack +12.44 ns at the slow corner (ss, 100 C,
-1.60 V) for the 25 ns clock with 5 ns delays on every port, worst hold slack +0.13 ns at the fast
-corner (ff, -40 C, 1.95 V), 0 setup and 0 hold violations; 8 804 cells after synthesis, 13 044
-instances with fill and tap cells at 37 % utilization. No path comes within 20 % of the clock.
+Layout on sky130hd with the stock OpenROAD flow (`make pnr`, run on this RTL with these
+constraints and this `config.mk`; not part of CI). Every port but `i_clk` has a maximum delay of
+5 ns and a minimum delay of 0 ns on inputs and -0.55 ns on outputs (the receiving flop's hold,
+0.05 ns, plus a 0.50 ns skew budget between the two blocks' clock trees), and the clock an
+uncertainty of 0.25 ns, so hold is checked at the ports. `make pnr` ends with `make pnr_check`,
+which judged this run:
+
+| figure (`make pnr`, `pnr_check`) | measured | limit |
+|---|---|---|
+| worst setup slack, slow corner (ss, 100 C, 1.60 V), 25 ns clock | +12.58 ns | >= 0 |
+| worst hold slack, fast corner (ff, -40 C, 1.95 V) | +0.12 ns (`o_spi_miso_oe`, an output port path) | >= 0 |
+| router DRC violations | 0 | 0 |
+| antenna violations (nets, pins) | 0, 0 (the flow's antenna repair added 5 diodes) | 0 |
+
+Every net routed; 8 804 cells after synthesis; the flow's hold repair (margin 0.15 ns) added 824
+buffers, 823 of them delay cells in the routed netlist; 13 044 instances with fill
+and tap cells at 37 % utilization. The slack figures are OpenSTA's on the routed netlist with its
+extracted parasitics (292 drivers without parasitics: unused adder outputs and the clock tree's
+dummy loads); the flow's own final report, which gives the worst over both corners, agrees.
 `make gatesim` on this run's synthesized netlist: `tb_gate_reset` passes in Icarus from unknown
-state (every output known and at its reset value from the first clock after reset, 34 671 checks)
-and `tb_top_sample_point` passes on the netlist with the same 24.5 ns, triple sampling on and off.
-`tb_top_gate_traffic` on this netlist had not finished when this revision was committed (it passed
-on the previous release candidate's netlist); the routed netlist was not simulated this time.
+state (every output known and at its reset value from the first clock after reset),
+`tb_top_sample_point` passes on the netlist with the same 24.5 ns, triple sampling on and off, and
+`tb_top_gate_traffic` passes on the three seeds (a new timing set written over SPI and committed,
+a frame sent with its echo and one received, sigrok 2 of 2 frames a seed).
+The same three checks pass on the routed netlist of this run (`make gatesim
+GATE_NETLIST=<work folder>/results/sky130hd/olive_sync/base/6_final.v`), with the same figures.
+The gate-level checks are functional (the kit's models without timing, no SDF).
 
 olive_bsp figures (in development):
 
@@ -168,7 +190,7 @@ olive_bsp figures (in development):
 | system: olive_sync with olive_bsp, one remote at +1 % then -1 %, 1.0 us round trip, 500 kbit/s | 0 frame errors, 0 lost frames, 3 intermission bits between back-to-back frames; sigrok matches every frame it can decode | `make test`, `tb_sys_offsets` |
 | system: random traffic of every format from olive_bsp and two remotes at once, offsets by seed (amber +1 % and 0, basalt -1 % and 0, cobalt +0.6 % and -0.6 %: each within +/-1 % of olive_sync, the pair within the 1.46 % that ISO 11898-1's oscillator tolerance allows two nodes with the default timing), 1.0 us round trip | 0 frame errors, 0 lost frames; 24 of 24 remote frames delivered to olive_bsp's host and each of olive_bsp's 12 frames seen by both remotes, every seed; sigrok matches every frame it can decode (14 .. 21 a seed) | `make test`, `tb_sys_traffic` |
 | system: arbitration between olive_bsp and two remotes; listen-only | lowest identifier won 32 of 32 contests; in listen-only 24 of 24 frames received with 0 dominant clocks driven | `make test`, `tb_sys_arbitration`, `tb_sys_listen_only` |
-| olive_bsp synthesis, sky130hd slow corner (ss, 100 C, 1.60 V), before placement | 2 827 cells (481 flip-flops); longest path `i_sampled_bit` to the next-bit flop, slack +12.19 ns of 25 ns with 5 ns input delay | `make synth_bsp` |
+| olive_bsp synthesis, sky130hd slow corner (ss, 100 C, 1.60 V), before placement | 2 899 cells (481 flip-flops); longest path `i_sampled_bit` to the next-bit flop, slack +12.34 ns of 25 ns with 5 ns input delay (limit >= 0, which `make synth_bsp` judges); hold is not judged before placement | `make synth_bsp` |
 
 ## Known issues
 
@@ -183,16 +205,25 @@ is later):
 
 - The system bench covers random traffic with one remote at +1 % and then -1 % (1.0 us loop delay,
   back-to-back from the queue), two remotes at once within the pair tolerance, arbitration with
-  shared identifier prefixes and listen-only. Not yet written: external loopback through the pins, a configuration commit of olive_sync between frames
-  while olive_bsp is queued, the 125 kbit/s and 1 Mbit/s timing sets, error frames from injected
-  noise, reset in operation and bad input at system level.
+  shared identifier prefixes and listen-only. Not yet written: external loopback through the
+  pins, a configuration commit of olive_sync between frames while olive_bsp is queued, the
+  125 kbit/s and 1 Mbit/s timing sets, error frames from injected noise, reset in operation and
+  bad input at system level.
 - sigrok-cli's CAN decoder takes classical DLC 9 .. 15 as flexible-data-rate lengths and reads data
   bytes for remote frames with DLC > 0: the system benches hand it a trace with those frames (and
   error episodes) masked recessive and keep the unmasked trace beside it; the benches' own checks
   cover every frame.
 - olive_bsp's top-bench reference model and its behavioural nodes share one protocol engine, so a
-  misreading of ISO 11898-1 would affect both alike; the independent checks are the worked
-  examples, hand-written expectations per disturbance and the delivery and order checks.
+  misreading of ISO 11898-1 would affect both alike (the arbitration stuff exemption once
+  included the stuff bit in front of a base frame's IDE in both); the independent checks are the
+  worked examples, hand-written expectations per disturbance and the delivery and order checks.
+- The error sweep's hand-written expectation for a flipped bit of the block's own frame skips
+  every arbitration bit, including a base frame's IDE (sent dominant, so a recessive sample there
+  is a bit error); those bits are checked against the reference model only.
+- The stuff bit in front of a base frame's IDE, sampled dominant while transmitting, is reached
+  only by the directed cases (`tb_bsp_proto`, active and passive; the error sweep of
+  `tb_bsp_top_errors` and `tb_bsp_top_models`): the random frames of the three seeds never put a
+  recessive stuff bit there under a disturbance.
 - The proto unit bench has no general reference model: random errors are injected on received
   frames only; random errors while transmitting, a passive flag followed by dominant bits,
   errors in suspend and bus-off inside an error flag are not unit-tested (the top bench covers
@@ -200,14 +231,13 @@ is later):
 - An abort in the clock in which an attempt is lost or fails finishes the request as aborted (the
   specification's rule that an abort marks every request held in its clock); the specification
   does not spell out this case, and it is covered only by random aborts.
-- olive_bsp has a synthesis and timing run before placement (`make synth_bsp`) but no layout.
+- olive_bsp has a synthesis and setup-timing run before placement (`make synth_bsp`) but no
+  layout, so its hold at the fast corner and its port minimum delays are not yet checked.
 
 olive_sync:
 
 - Verilator has no X: in `make test` "every output known after reset" from random initial state
   is checked as "every output equals its reset value"; the check from X is `make gatesim`'s.
-- `make gatesim`'s traffic test (`tb_top_gate_traffic`) has not been run to completion on the
-  final netlist, and the routed netlist was not simulated for this revision (see Layout).
 - The gate-level checks use the default parameters (synthesis fixes them) and a 500 kbit/s timing
   set (the sigrok check decodes at 500 kbit/s only); they apply no reset in operation.
 - sigrok-cli's CAN decoder cannot decode error frames: `tb_top_error_traffic` and the error
