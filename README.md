@@ -55,12 +55,12 @@ Test command (what CI runs, in `.ci/run`):
 
     make lint test elab coverage formal mutants
 
-CI aims at half an hour on the 8-core build machine and has not met it yet: a clean-clone run of
-`.ci/run` with an empty HOME took 41 minutes, with a layout and gate-level simulation running
-beside it (load 10 to 16); an idle machine was not timed. Lint, test and elab took about 24 of
-those minutes, most of it the Verilator builds of the 43 benches; `make coverage` (about 12
-minutes) builds the 27 olive_sync benches a second time and `make mutants` builds one copy of
-the design per mutant, so those are the long targets.
+CI aims at half an hour on the 8-core build machine: a clean-clone run of `.ci/run` with an
+empty HOME on an otherwise idle machine took 29 minutes (1 732 s). Package installation, lint,
+test and elab took about 11 of them, most of it the Verilator builds of the 43 benches;
+`make coverage` (about 10 minutes) builds the 27 olive_sync benches a second time, `make formal`
+took under a minute and `make mutants` (about 7.5 minutes) builds one copy of the design per
+mutant.
 
 - `make lint`: Verilator `--lint-only -Wall` and slang on each block's top, Verible's format check
   on every `.sv` file of both blocks and the system benches.
@@ -141,11 +141,11 @@ this revision):
 
 - `make coverage`: lines 100.0 % (872 of 872), branches 99.2 % (363 of 366), target 90 % each,
   with the two exclusions of `tests/olive_sync/coverage_exclusions.txt`; cover points 82 of 82
-  (the specification's test plan), over 81 of 81 runs (27 benches, three seeds); about 12 minutes
+  (the specification's test plan), over 81 of 81 runs (27 benches, three seeds); about 10 minutes
   in the clean-clone run above.
 
 - `make formal`: 13 of 13 properties proved in prove mode (k-induction or pdr; list in the
-  specification and in `tests/olive_sync/formal/README.rst`), about a minute on 4 jobs.
+  specification and in `tests/olive_sync/formal/README.rst`), under a minute on 4 jobs in the clean-clone run above.
 
 - `make mutants`: 30 of 30 killed on this revision (15 in control logic; by RTL assertions, bench
   checks and, once, the bench's cycle watchdog), none proved equivalent, none waived; the one
