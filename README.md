@@ -57,7 +57,7 @@ Test command (what CI runs, in `.ci/run`):
 
 CI aims at half an hour on the 8-core build machine: a clean-clone run of `.ci/run` with an
 empty HOME on an otherwise idle machine took 29 minutes (1 732 s). Package installation, lint,
-test and elab took about 11 of them, most of it the Verilator builds of the 43 benches;
+test and elab took about 11 of them, most of it the Verilator builds of the 41 benches;
 `make coverage` (about 10 minutes) builds the 27 olive_sync benches a second time, `make formal`
 took under a minute and `make mutants` (about 7.5 minutes) builds one copy of the design per
 mutant.
@@ -145,7 +145,8 @@ this revision):
   in the clean-clone run above.
 
 - `make formal`: 13 of 13 properties proved in prove mode (k-induction or pdr; list in the
-  specification and in `tests/olive_sync/formal/README.rst`), under a minute on 4 jobs in the clean-clone run above.
+  specification and in `tests/olive_sync/formal/README.rst`), under a minute on 4 jobs in the
+  clean-clone run above.
 
 - `make mutants`: 30 of 30 killed on this revision (15 in control logic; by RTL assertions, bench
   checks and, once, the bench's cycle watchdog), none proved equivalent, none waived; the one
