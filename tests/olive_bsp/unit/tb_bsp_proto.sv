@@ -335,6 +335,28 @@ module tb_bsp_proto;
     return text;
   endfunction
 
+  // The error-code capture of a step: valid, with the expected kind, direction and position
+  function automatic void check_capture(input string label, input step_log_t entry,
+                                        input err_kind_e kind, input bit tx, input field_e field,
+                                        input int index);
+    check(
+        entry.err_valid && entry.err_kind == kind && entry.err_tx == tx &&
+          entry.err_field == field && entry.err_index == index,
+        $sformatf(
+        "%s: capture %b %s tx %b at %s %0d, expected %s tx %b at %s %0d",
+        label,
+        entry.err_valid,
+        entry.err_kind.name(),
+        entry.err_tx,
+        entry.err_field.name(),
+        entry.err_index,
+        kind.name(),
+        tx,
+        field.name(),
+        index
+        ));
+  endfunction
+
   // The host offers a record; the unit sees it pending unless an attempt is on the bus
   task automatic request_frame(input frame_t frame);
     tx_record  = frame;
@@ -698,6 +720,16 @@ module tb_bsp_proto;
           "%s: intermission after the delimiter", label));
   endtask
 
+  // After a transmitter's error at step error_step: its error frame, the suspend of an
+  // error-passive former transmitter (eight bits before idle), idle again
+  task automatic finish_error_attempt(input int error_step, input bit passive, input string label);
+    check_error_frame(error_step, passive, label);
+    recessive_bits(passive ? SUSPEND_BITS + 1 : 1);
+    check(steps[$].idle, $sformatf("%s: idle again", label));
+    error_passive = 1'b0;
+    error_cases++;
+  endtask
+
   // Error expected at bus bit error_at of the unit's transmitted frame when it is flipped. A
   // recessive arbitration bit overwritten is a loss; a recessive stuff bit overwritten is the
   // stuff error without an event only in front of an identifier, SRR or RTR bit (a stuff bit
@@ -744,19 +776,7 @@ module tb_bsp_proto;
       begin
         step_log_t entry;
         entry = steps[first+at];
-        check(
-            entry.err_valid && entry.err_kind == kind && entry.err_tx &&
-              entry.err_field == bus[at].field && entry.err_index == bus[at].index,
-            $sformatf(
-            "%s: capture %b %s tx %b at %s %0d, expected %s",
-            label,
-            entry.err_valid,
-            entry.err_kind.name(),
-            entry.err_tx,
-            entry.err_field.name(),
-            entry.err_index,
-            kind.name()
-            ));
+        check_capture(label, entry, kind, 1'b1, bus[at].field, bus[at].index);
         check(entry.tx_error && entry.frame_clear, $sformatf(
               "%s: o_tx_error %b o_frame_clear %b", label, entry.tx_error, entry.frame_clear));
         // Transmit error event, except the arbitration stuff case; passive flags see no dominant
@@ -767,12 +787,7 @@ module tb_bsp_proto;
           check(event_list(first) == $sformatf("%0d:FC_TX_ERROR ", at), $sformatf(
                 "%s: events '%s'", label, event_list(first)));
       end
-      check_error_frame(first + at, passive, label);
-      // An error-passive former transmitter suspends for eight bits before idle
-      recessive_bits(passive ? SUSPEND_BITS + 1 : 1);
-      check(steps[$].idle, $sformatf("%s: idle again", label));
-      error_passive = 1'b0;
-      error_cases++;
+      finish_error_attempt(first + at, passive, label);
     end
   endtask
 
@@ -848,21 +863,7 @@ module tb_bsp_proto;
             ));
       check(entry.sampled === DOMINANT && entry.drive_bit === RECESSIVE, $sformatf(
             "%s: sent %b sampled %b", label, entry.drive_bit, entry.sampled));
-      check(
-          entry.err_valid && entry.err_kind == kind && entry.err_tx &&
-            entry.err_field == err_field_expected && entry.err_index == err_index_expected,
-          $sformatf(
-          "%s: capture %b %s tx %b at %s %0d, expected %s tx 1 at %s %0d",
-          label,
-          entry.err_valid,
-          entry.err_kind.name(),
-          entry.err_tx,
-          entry.err_field.name(),
-          entry.err_index,
-          kind.name(),
-          err_field_expected.name(),
-          err_index_expected
-          ));
+      check_capture(label, entry, kind, 1'b1, err_field_expected, err_index_expected);
       check(entry.tx_error && entry.frame_clear && !entry.tx_lost && !entry.arb_valid, $sformatf(
             "%s: o_tx_error %b o_frame_clear %b o_tx_lost %b o_arb_lost_valid %b",
             label,
@@ -891,11 +892,7 @@ module tb_bsp_proto;
             entry.next_bit,
             entry.next_enable
             ));
-      check_error_frame(first + at, passive, label);
-      recessive_bits(passive ? SUSPEND_BITS + 1 : 1);
-      check(steps[$].idle, $sformatf("%s: idle again", label));
-      error_passive = 1'b0;
-      error_cases++;
+      finish_error_attempt(first + at, passive, label);
     end
   endtask
 
@@ -980,18 +977,7 @@ module tb_bsp_proto;
       begin
         step_log_t entry;
         entry = steps[first+at];
-        check(
-            entry.err_valid && entry.err_kind == kind && !entry.err_tx &&
-              entry.err_field == bus[at].field && entry.err_index == bus[at].index,
-            $sformatf(
-            "%s: capture %b %s tx %b at %s %0d",
-            label,
-            entry.err_valid,
-            entry.err_kind.name(),
-            entry.err_tx,
-            entry.err_field.name(),
-            entry.err_index
-            ));
+        check_capture(label, entry, kind, 1'b0, bus[at].field, bus[at].index);
         check(entry.frame_clear && !entry.rx_deliver, $sformatf("%s: clear", label));
         // Receiver success at the ACK slot comes before a later error
         if (bus[at].field inside {FLD_ACK_DELIM, FLD_EOF})
